@@ -78,4 +78,376 @@ module nb_lsu_queue_ctrl #(
     output wire                         cnt_sq_full
 );
 
+    // ========================================================================
+    // Constants and pointer arithmetic
+    // ========================================================================
+    localparam TAG_W    = `NB_TAG_W;
+    localparam CNT_W    = 3;
+    localparam SLOTS    = 4;
+    localparam FREE_MAX = 3'd4;
+
+    localparam [LQ_IDX_W+1:0] LQ_DEPTH_SUM = LQ_DEPTH[LQ_IDX_W+1:0];
+    localparam [SQ_IDX_W+1:0] SQ_DEPTH_SUM = SQ_DEPTH[SQ_IDX_W+1:0];
+    localparam [LQ_IDX_W:0]   LQ_DEPTH_CNT = LQ_DEPTH[LQ_IDX_W:0];
+    localparam [SQ_IDX_W:0]   SQ_DEPTH_CNT = SQ_DEPTH[SQ_IDX_W:0];
+
+    // Depths need not be powers of two, so every advance wraps by compare
+    function [LQ_PTR_W-1:0] lq_advance;
+        input [LQ_PTR_W-1:0] ptr;
+        input [LQ_IDX_W:0] count;
+        reg   [LQ_IDX_W+1:0] sum;
+        begin
+            sum = {1'b0, ptr[LQ_IDX_W-1:0]} + {1'b0, count};
+            if (sum >= LQ_DEPTH_SUM) begin
+                lq_advance = {~ptr[LQ_IDX_W], sum[LQ_IDX_W-1:0] - LQ_DEPTH_SUM[LQ_IDX_W-1:0]};
+            end else begin
+                lq_advance = {ptr[LQ_IDX_W], sum[LQ_IDX_W-1:0]};
+            end
+        end
+    endfunction
+
+    function [SQ_PTR_W-1:0] sq_advance;
+        input [SQ_PTR_W-1:0] ptr;
+        input [SQ_IDX_W:0] count;
+        reg   [SQ_IDX_W+1:0] sum;
+        begin
+            sum = {1'b0, ptr[SQ_IDX_W-1:0]} + {1'b0, count};
+            if (sum >= SQ_DEPTH_SUM) begin
+                sq_advance = {~ptr[SQ_IDX_W], sum[SQ_IDX_W-1:0] - SQ_DEPTH_SUM[SQ_IDX_W-1:0]};
+            end else begin
+                sq_advance = {ptr[SQ_IDX_W], sum[SQ_IDX_W-1:0]};
+            end
+        end
+    endfunction
+
+    function [LQ_IDX_W-1:0] lq_index;
+        input [LQ_IDX_W-1:0] idx;
+        input [LQ_IDX_W:0] count;
+        reg   [LQ_IDX_W+1:0] sum;
+        begin
+            sum = {2'b00, idx} + {1'b0, count};
+            if (sum >= LQ_DEPTH_SUM) begin
+                lq_index = sum[LQ_IDX_W-1:0] - LQ_DEPTH_SUM[LQ_IDX_W-1:0];
+            end else begin
+                lq_index = sum[LQ_IDX_W-1:0];
+            end
+        end
+    endfunction
+
+    // entries from head to tail
+    function [LQ_IDX_W:0] lq_used;
+        input [LQ_PTR_W-1:0] head;
+        input [LQ_PTR_W-1:0] tail;
+        begin
+            if (head[LQ_IDX_W] == tail[LQ_IDX_W]) begin
+                lq_used = {1'b0, tail[LQ_IDX_W-1:0]} - {1'b0, head[LQ_IDX_W-1:0]};
+            end else begin
+                lq_used = LQ_DEPTH_CNT + {1'b0, tail[LQ_IDX_W-1:0]} -
+                          {1'b0, head[LQ_IDX_W-1:0]};
+            end
+        end
+    endfunction
+
+    function [SQ_IDX_W:0] sq_used;
+        input [SQ_PTR_W-1:0] head;
+        input [SQ_PTR_W-1:0] tail;
+        begin
+            if (head[SQ_IDX_W] == tail[SQ_IDX_W]) begin
+                sq_used = {1'b0, tail[SQ_IDX_W-1:0]} - {1'b0, head[SQ_IDX_W-1:0]};
+            end else begin
+                sq_used = SQ_DEPTH_CNT + {1'b0, tail[SQ_IDX_W-1:0]} -
+                          {1'b0, head[SQ_IDX_W-1:0]};
+            end
+        end
+    endfunction
+
+    // ========================================================================
+    // Registers
+    // ========================================================================
+    reg  [LQ_PTR_W-1:0]   lq_head_reg;
+    reg  [LQ_PTR_W-1:0]   lq_tail_reg;
+    reg  [SQ_PTR_W-1:0]   sq_head_reg;
+    reg  [SQ_PTR_W-1:0]   sq_cmt_reg;
+    reg  [SQ_PTR_W-1:0]   sq_tail_reg;
+    reg  [CNT_W-1:0]      lq_free_reg;
+    reg  [CNT_W-1:0]      sq_free_reg;
+    reg                   free_forced_reg;
+    reg  [CNT_W-1:0]      cready_lq_reg;
+    reg  [CNT_W-1:0]      cready_sq_reg;
+    reg                   fault_valid_reg;
+    reg  [TAG_W-1:0]      fault_tag_reg;
+    reg  [`NB_CAUSE_W-1:0] fault_cause_reg;
+    reg  [`NB_VA_W-1:0]   fault_vaddr_reg;
+
+    reg  [LQ_PTR_W-1:0]   lq_head_next;
+    reg  [LQ_PTR_W-1:0]   lq_tail_next;
+    reg  [SQ_PTR_W-1:0]   sq_head_next;
+    reg  [SQ_PTR_W-1:0]   sq_cmt_next;
+    reg  [SQ_PTR_W-1:0]   sq_tail_next;
+    reg  [CNT_W-1:0]      lq_free_next;
+    reg  [CNT_W-1:0]      sq_free_next;
+
+    // ========================================================================
+    // Allocation
+    // ========================================================================
+    // No allocation is taken in a flush cycle, because every op the ROB
+    // offers then is younger than the flush tag.
+    wire                  alloc_allowed = ~rst & ~flush_valid;
+
+    wire [SLOTS-1:0]      slot_lq;
+    wire [SLOTS-1:0]      slot_sq;
+    wire [CNT_W-1:0]      lq_before     [0:SLOTS];
+    wire [CNT_W-1:0]      sq_before     [0:SLOTS];
+
+    assign lq_before[0] = {CNT_W{1'b0}};
+    assign sq_before[0] = {CNT_W{1'b0}};
+
+    genvar slot;
+    generate
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_alloc
+            wire [`NB_OP_W-1:0] op       = s_alloc_op[slot*`NB_OP_W+:`NB_OP_W];
+            wire                takes_lq = (op != `NB_OP_STORE);
+            wire                takes_sq = (op == `NB_OP_STORE) || (op == `NB_OP_SC) ||
+                                           (op == `NB_OP_AMO) || (op == `NB_OP_FENCE_TSO);
+            wire [LQ_IDX_W-1:0] lq_idx   = lq_index(lq_tail_reg[LQ_IDX_W-1:0],
+                                                     {{(LQ_IDX_W+1-CNT_W){1'b0}}, lq_before[slot]});
+            wire [SQ_PTR_W-1:0] sq_ptr   = sq_advance(sq_tail_reg, {{(SQ_IDX_W+1-CNT_W){1'b0}},
+                                                                     sq_before[slot]});
+
+            assign slot_lq[slot]         = s_alloc_valid[slot] & takes_lq;
+            assign slot_sq[slot]         = s_alloc_valid[slot] & takes_sq;
+            assign lq_before[slot+1]     = lq_before[slot] + {{(CNT_W-1){1'b0}}, slot_lq[slot]};
+            assign sq_before[slot+1]     = sq_before[slot] + {{(CNT_W-1){1'b0}}, slot_sq[slot]};
+
+            assign s_alloc_lq_idx[slot*LQ_IDX_W+:LQ_IDX_W]  = lq_idx;
+            assign s_alloc_sq_idx[slot*SQ_IDX_W+:SQ_IDX_W]  = sq_ptr[SQ_IDX_W-1:0];
+            assign lq_alloc_valid[slot]                     = slot_lq[slot] & alloc_allowed;
+            assign lq_alloc_idx[slot*LQ_IDX_W+:LQ_IDX_W]    = lq_idx;
+            assign lq_alloc_sq_pos[slot*SQ_PTR_W+:SQ_PTR_W] = sq_ptr;
+            assign sq_alloc_valid[slot]                     = slot_sq[slot] & alloc_allowed;
+            assign sq_alloc_ptr[slot*SQ_PTR_W+:SQ_PTR_W]    = sq_ptr;
+        end
+    endgenerate
+
+    wire [CNT_W-1:0]      lq_alloc_n = lq_before[SLOTS];
+    wire [CNT_W-1:0]      sq_alloc_n = sq_before[SLOTS];
+
+    // ========================================================================
+    // Commit matching
+    // ========================================================================
+    // Slot k can only meet LQ entries 0..k and SQ entries 0..k, so each
+    // count is a short chain of small multiplexers over equality compares.
+    wire [TAG_W-1:0]      commit_tag   [0:SLOTS-1];
+    wire [TAG_W-1:0]      lq_tag       [0:SLOTS-1];
+    wire [TAG_W-1:0]      sq_tag       [0:SLOTS-1];
+    wire [SLOTS-1:0]      lq_hit_at    [0:SLOTS-1];
+    wire [SLOTS-1:0]      sq_hit_at    [0:SLOTS-1];
+    wire [SLOTS-1:0]      commit_live;
+    wire [CNT_W-1:0]      lq_matched   [0:SLOTS];
+    wire [CNT_W-1:0]      sq_matched   [0:SLOTS];
+
+    assign commit_live[0] = 1'b1;
+    assign lq_matched[0]  = {CNT_W{1'b0}};
+    assign sq_matched[0]  = {CNT_W{1'b0}};
+
+    genvar entry;
+    generate
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_commit
+            assign commit_tag[slot] = s_commit_tag[slot*TAG_W+:TAG_W];
+            assign lq_tag[slot]     = lq_head_tags[slot*TAG_W+:TAG_W];
+            assign sq_tag[slot]     = sq_cmt_tags[slot*TAG_W+:TAG_W];
+
+            for (entry = 0; entry < SLOTS; entry = entry + 1) begin : g_pair
+                if (entry <= slot) begin : g_cmp
+                    assign lq_hit_at[slot][entry] = lq_head_valid[entry] &&
+                                                    (lq_tag[entry] == commit_tag[slot]);
+                    assign sq_hit_at[slot][entry] = sq_cmt_valid[entry] &&
+                                                    (sq_tag[entry] == commit_tag[slot]);
+                end else begin : g_none
+                    assign lq_hit_at[slot][entry] = 1'b0;
+                    assign sq_hit_at[slot][entry] = 1'b0;
+                end
+            end
+
+            wire lq_hit = lq_hit_at[slot][lq_matched[slot][1:0]];
+            wire sq_hit = sq_hit_at[slot][sq_matched[slot][1:0]];
+            wire live   = commit_live[slot] & s_commit_valid[slot] & (lq_hit | sq_hit);
+
+            if (slot < SLOTS - 1) begin : g_next
+                assign commit_live[slot+1] = live;
+            end
+            assign lq_matched[slot+1]  = lq_matched[slot] + {{(CNT_W-1){1'b0}}, live & lq_hit};
+            assign sq_matched[slot+1]  = sq_matched[slot] + {{(CNT_W-1){1'b0}}, live & sq_hit};
+        end
+    endgenerate
+
+    assign lq_commit_n = rst ? {CNT_W{1'b0}} : lq_matched[SLOTS];
+    assign sq_commit_n = rst ? {CNT_W{1'b0}} : sq_matched[SLOTS];
+
+    // ========================================================================
+    // Pointers and free counts
+    // ========================================================================
+    wire [LQ_IDX_W:0]     lq_next_used = lq_used(lq_head_next, lq_tail_next);
+    wire [SQ_IDX_W:0]     sq_next_used = sq_used(sq_head_next, sq_tail_next);
+    wire [LQ_IDX_W:0]     lq_next_room = LQ_DEPTH_CNT - lq_next_used;
+    wire [SQ_IDX_W:0]     sq_next_room = SQ_DEPTH_CNT - sq_next_used;
+
+    always @(*) begin
+        lq_head_next = lq_advance(lq_head_reg, {{(LQ_IDX_W+1-CNT_W){1'b0}}, lq_commit_n});
+        sq_cmt_next  = sq_advance(sq_cmt_reg, {{(SQ_IDX_W+1-CNT_W){1'b0}}, sq_commit_n});
+        sq_head_next = sq_advance(sq_head_reg, {{SQ_IDX_W{1'b0}}, sq_drain});
+
+        // tails move back to the first removed entry
+        if (flush_valid) begin
+            lq_tail_next = lq_advance(lq_head_reg, lq_flush_keep);
+            sq_tail_next = sq_advance(sq_head_reg, sq_flush_keep);
+        end else begin
+            lq_tail_next = lq_advance(lq_tail_reg, {{(LQ_IDX_W+1-CNT_W){1'b0}}, lq_alloc_n});
+            sq_tail_next = sq_advance(sq_tail_reg, {{(SQ_IDX_W+1-CNT_W){1'b0}}, sq_alloc_n});
+        end
+
+        if (lq_next_room >= {{(LQ_IDX_W+1-CNT_W){1'b0}}, FREE_MAX}) begin
+            lq_free_next = FREE_MAX;
+        end else begin
+            lq_free_next = lq_next_room[CNT_W-1:0];
+        end
+
+        if (sq_next_room >= {{(SQ_IDX_W+1-CNT_W){1'b0}}, FREE_MAX}) begin
+            sq_free_next = FREE_MAX;
+        end else begin
+            sq_free_next = sq_next_room[CNT_W-1:0];
+        end
+    end
+
+    // Free and ready counts read zero in the cycle after a flush, which keeps
+    // the flush recovery off the registered count path.
+    always @(posedge clk) begin
+        if (rst) begin
+            lq_head_reg     <= {LQ_PTR_W{1'b0}};
+            lq_tail_reg     <= {LQ_PTR_W{1'b0}};
+            sq_head_reg     <= {SQ_PTR_W{1'b0}};
+            sq_cmt_reg      <= {SQ_PTR_W{1'b0}};
+            sq_tail_reg     <= {SQ_PTR_W{1'b0}};
+            lq_free_reg     <= {CNT_W{1'b0}};
+            sq_free_reg     <= {CNT_W{1'b0}};
+            free_forced_reg <= 1'b1;
+            cready_lq_reg   <= {CNT_W{1'b0}};
+            cready_sq_reg   <= {CNT_W{1'b0}};
+        end else begin
+            lq_head_reg     <= lq_head_next;
+            lq_tail_reg     <= lq_tail_next;
+            sq_head_reg     <= sq_head_next;
+            sq_cmt_reg      <= sq_cmt_next;
+            sq_tail_reg     <= sq_tail_next;
+            lq_free_reg     <= flush_valid ? {CNT_W{1'b0}} : lq_free_next;
+            sq_free_reg     <= flush_valid ? {CNT_W{1'b0}} : sq_free_next;
+            free_forced_reg <= flush_valid;
+            cready_lq_reg   <= flush_valid ? {CNT_W{1'b0}} : lq_ready_n;
+            cready_sq_reg   <= flush_valid ? {CNT_W{1'b0}} : sq_ready_n;
+        end
+    end
+
+    wire                  alloc_blocked = rst | mode_hold;
+
+    assign s_alloc_lq_free = alloc_blocked ? {CNT_W{1'b0}} : lq_free_reg;
+    assign s_alloc_sq_free = alloc_blocked ? {CNT_W{1'b0}} : sq_free_reg;
+    assign m_cready_lq     = rst ? {CNT_W{1'b0}} : cready_lq_reg;
+    assign m_cready_sq     = rst ? {CNT_W{1'b0}} : cready_sq_reg;
+
+    assign lq_head_ptr     = lq_head_reg;
+    assign lq_tail_ptr     = lq_tail_reg;
+    assign sq_head_ptr     = sq_head_reg;
+    assign sq_cmt_ptr      = sq_cmt_reg;
+    assign sq_tail_ptr     = sq_tail_reg;
+
+    // ========================================================================
+    // Status
+    // ========================================================================
+    wire                  full_counted = ~rst & ~mode_hold & ~flush_valid & ~free_forced_reg;
+
+    assign lq_empty    = (lq_head_reg == lq_tail_reg);
+    assign sq_empty    = (sq_head_reg == sq_tail_reg);
+    assign cnt_lq_full = full_counted & (lq_free_reg == {CNT_W{1'b0}});
+    assign cnt_sq_full = full_counted & (sq_free_reg == {CNT_W{1'b0}});
+
+    // ========================================================================
+    // Oldest fault
+    // ========================================================================
+    // Candidate 0 is the held fault, candidates 1 to 3 are this cycle's
+    // reports. A candidate drops out when the flush removes it or, for the
+    // held one, when its op commits.
+    localparam CANDS = 4;
+
+    wire [TAG_W-1:0]      flush_age = flush_tag - head_tag;
+    wire [CANDS-1:0]      cand_valid;
+    wire [TAG_W-1:0]      cand_tag   [0:CANDS-1];
+    wire [TAG_W-1:0]      cand_age   [0:CANDS-1];
+    wire [`NB_CAUSE_W-1:0] cand_cause [0:CANDS-1];
+    wire [`NB_VA_W-1:0]   cand_vaddr [0:CANDS-1];
+    wire [CANDS-1:0]      cand_live;
+
+    reg                   held_committed;
+    integer               cslot;
+    always @(*) begin
+        held_committed = 1'b0;
+        for (cslot = 0; cslot < SLOTS; cslot = cslot + 1) begin
+            if (s_commit_valid[cslot] && (commit_tag[cslot] == fault_tag_reg)) begin
+                held_committed = 1'b1;
+            end
+        end
+    end
+
+    assign cand_valid[0] = fault_valid_reg & ~held_committed;
+    assign cand_tag[0]   = fault_tag_reg;
+    assign cand_cause[0] = fault_cause_reg;
+    assign cand_vaddr[0] = fault_vaddr_reg;
+
+    genvar port;
+    generate
+        for (port = 0; port < 3; port = port + 1) begin : g_fault_in
+            assign cand_valid[port+1] = fault_valid[port];
+            assign cand_tag[port+1]   = fault_tag[port*TAG_W+:TAG_W];
+            assign cand_cause[port+1] = fault_cause[port*`NB_CAUSE_W+:`NB_CAUSE_W];
+            assign cand_vaddr[port+1] = fault_vaddr[port*`NB_VA_W+:`NB_VA_W];
+        end
+
+        for (port = 0; port < CANDS; port = port + 1) begin : g_cand
+            assign cand_age[port]  = cand_tag[port] - head_tag;
+            assign cand_live[port] = cand_valid[port] &
+                                     ~(flush_valid & (cand_age[port] >= flush_age));
+        end
+    endgenerate
+
+    // two-level oldest select
+    wire                  pick_b0 = cand_live[1] & (~cand_live[0] | (cand_age[1] < cand_age[0]));
+    wire                  pick_b1 = cand_live[3] & (~cand_live[2] | (cand_age[3] < cand_age[2]));
+    wire [1:0]            win0    = pick_b0 ? 2'd1 : 2'd0;
+    wire [1:0]            win1    = pick_b1 ? 2'd3 : 2'd2;
+    wire                  live0   = cand_live[0] | cand_live[1];
+    wire                  live1   = cand_live[2] | cand_live[3];
+    wire                  pick_w1 = live1 & (~live0 | (cand_age[win1] < cand_age[win0]));
+    wire [1:0]            oldest  = pick_w1 ? win1 : win0;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            fault_valid_reg <= 1'b0;
+        end else begin
+            fault_valid_reg <= live0 | live1;
+        end
+    end
+
+    // fault payload, datapath only
+    always @(posedge clk) begin
+        if (live0 | live1) begin
+            fault_tag_reg   <= cand_tag[oldest];
+            fault_cause_reg <= cand_cause[oldest];
+            fault_vaddr_reg <= cand_vaddr[oldest];
+        end
+    end
+
+    assign m_fault_valid = fault_valid_reg;
+    assign m_fault_tag   = fault_tag_reg;
+    assign m_fault_cause = fault_cause_reg;
+    assign m_fault_vaddr = fault_vaddr_reg;
+
 endmodule

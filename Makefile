@@ -1,0 +1,129 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and protocol models
+# ============================================================================
+include tools/tools.mk
+
+BUILD      ?= build
+RTL_F      := rtl/nb_lsu.f
+TB_F       := dv/tb/tb.f
+KNOWN      := doc/known_issues.rst
+JOBS       ?= $(shell nproc)
+
+# ----------------------------------------------------------------------------
+# Single-run controls
+# ----------------------------------------------------------------------------
+TEST       ?=
+MODE       ?=
+SEED       ?=
+LITMUS     ?=
+PROG       ?=
+CYCLES     ?=
+
+# ----------------------------------------------------------------------------
+# Regression
+# ----------------------------------------------------------------------------
+UNIT_TESTS := queue_ctrl store_sets store_queue load_pipe load_queue replay store_buffer
+
+TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
+              reset.rvwmo.5 reset.tso.6 faults.rvwmo.7 flush.rvwmo.8 flush.tso.9 \
+              alloc_after_flush.rvwmo.10 random_state.rvwmo.11
+
+UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
+TOP_IDS    := $(addprefix top.,$(TOP_TESTS))
+ALL_IDS    := $(UNIT_IDS) $(TOP_IDS)
+RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
+
+.PHONY: all lint test regress single elab model clean tool-versions
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator and slang on each shipped build
+# ----------------------------------------------------------------------------
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl/include lint/waivers.vlt -f $(RTL_F) --top-module nb_lsu
+
+lint:
+	$(VERILATOR_LINT)
+	$(VERILATOR_LINT) -GLQ_DEPTH=4 -GSQ_DEPTH=4
+	slang -q -Irtl/include -f $(RTL_F) --top nb_lsu
+	@echo "lint: clean"
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_RUN,$(RTL_F),nb_lsu) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@echo "elab: clean"
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+ifneq ($(TEST)$(MODE)$(SEED)$(LITMUS)$(PROG),)
+test: single
+else
+test: regress
+endif
+
+single:
+	@mkdir -p $(BUILD)/single
+	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),+TEST=$(or $(TEST),random) +MODE=$(or $(MODE),rvwmo) \
+	  $(if $(LITMUS),+LITMUS=$(LITMUS)) $(if $(PROG),+PROG=$(PROG)) $(if $(CYCLES),+CYCLES=$(CYCLES)))
+
+regress:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS) || true
+	@cat $(RESULTS) 2>/dev/null | sort
+	@pass=$$(cat $(RESULTS) | grep -c '^PASS'); \
+	 fail=$$(cat $(RESULTS) | grep -c '^FAIL'); \
+	 known=$$(cat $(RESULTS) | grep -c '^KNOWN'); \
+	 missing=$$(( $(words $(RESULTS)) - pass - fail - known )); \
+	 fail=$$(( fail + missing )); \
+	 echo "Known issues that failed as listed: $$known"; \
+	 echo "Summary: $$pass passed, $$fail failed"; \
+	 test $$fail -eq 0
+
+# Judge a finished run: exit status, a PASS line, and the known-issues list
+define judge
+	st=FAIL; \
+	if [ $$rc -eq 0 ] && grep -q '^PASS' $(1).log; then st=PASS; fi; \
+	if [ $$st = FAIL ] && grep -q '``$(2)``' $(KNOWN); then st=KNOWN; fi; \
+	echo "$$st $(2)" > $(1).result
+endef
+
+$(BUILD)/test/unit.%.result:
+	@mkdir -p $(BUILD)/test
+	@rc=0; $(call SIM_RUN,dv/unit/$*/$*.f,tb_$*,1,) > $(BUILD)/test/unit.$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/unit.$*,unit.$*)
+
+top_name = $(word 1,$(subst ., ,$(1)))
+top_mode = $(word 2,$(subst ., ,$(1)))
+top_seed = $(word 3,$(subst ., ,$(1)))
+top_args = $(if $(filter random_state,$(call top_name,$(1))),+TEST=random $(call SIM_RANDOM_STATE,$(call top_seed,$(1)),nb_lsu),+TEST=$(call top_name,$(1))) \
+           +MODE=$(call top_mode,$(1))
+
+$(BUILD)/test/top.%.result:
+	@mkdir -p $(BUILD)/test
+	@rc=0; $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$*),$(call top_args,$*)) > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/top.$*,top.$*)
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+MODELS := $(wildcard model/*.m)
+
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in $(MODELS); do \
+	  n=$$(basename $$m .m); \
+	  echo "model $$n"; \
+	  rumur --output $(BUILD)/model/$$n.c $$m || exit 1; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$n || exit 1; \
+	done
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)

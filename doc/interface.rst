@@ -1,0 +1,579 @@
+==========================================
+Naseberry-LSU Interface Specification
+==========================================
+
+1. Design
+=========
+
+Naseberry-LSU is the load-store unit of a 64-bit RISC-V out-of-order core with a
+256-entry window and 8-bit ROB tags. Loads execute early against the store queue
+(SQ), the committed store buffer (SB) and the L1D, record what they saw in a FIFO
+load queue (LQ), and are checked in program order before they commit. A load is
+re-executed (replayed) only when its filter state says its early value may be
+stale, and a value mismatch squashes every younger operation. No structure is
+searched by a store address or by a snoop address.
+
+The block has one clock (``clk``) and one synchronous, active-high reset
+(``rst``). Every port is sampled on the rising edge of ``clk``. A cycle number in
+this document counts clock edges from the cycle in which a request is presented.
+
+The block ends at four interfaces, each modelled by the testbench: the core and
+ROB, three DTLB ports, the L1D, and the APB register port.
+
+1.1 Parameters
+--------------
+
+The storage sizes are top-level parameters. The default values are the product
+configuration. The formal proofs use four-entry queues, so no size needs to be a
+power of two.
+
+.. table:: Top-level parameters
+
+   ================  =======  ===============================================
+   Parameter         Default  Meaning
+   ================  =======  ===============================================
+   ``LQ_DEPTH``      96       Load queue entries
+   ``SQ_DEPTH``      64       Store queue entries
+   ``SB_ENTRIES``    8        Committed store buffer lines
+   ``SSIT_ENTRIES``  2048     Store-set identifier table entries
+   ``LFST_ENTRIES``  64       Last-fetched store table entries
+   ``EPOCH_W``       8        Width of each snoop, fill and replay epoch counter
+   ================  =======  ===============================================
+
+1.2 Encodings
+-------------
+
+Widths, field encodings and counter indices are defined once in
+``rtl/include/nb_lsu_defs.vh``. The op classes are listed below.
+
+.. table:: Op classes (``s_alloc_op``)
+
+   =====  ==============  ==========  ==========  =========================
+   Code   Op              LQ entry    SQ entry    Issued on
+   =====  ==============  ==========  ==========  =========================
+   0      LOAD            yes         no          a load port
+   1      STORE           no          yes         store-address and data
+   2      LR              yes         no          a load port
+   3      SC              yes         yes         store-address and data
+   4      AMO             yes         yes         store-address and data
+   5      FENCE           yes         no          never
+   6      FENCE.TSO       yes         yes         never
+   =====  ==============  ==========  ==========  =========================
+
+Sizes are 0 to 3 for 1, 2, 4 and 8 bytes. ``s_alloc_func`` holds the AMO function
+in bits 3:0 (swap 0, add 1, and 2, or 3, xor 4, min 5, max 6, minu 7, maxu 8) and,
+for FENCE, the predecessor set in bits 7:4 and the successor set in bits 3:0
+(I, O, R, W from bit 3 down to bit 0). Fault causes are RISC-V exception codes.
+
+2. Core and ROB Interface
+=========================
+
+2.1 Allocate
+------------
+
+Up to four memory micro-ops are allocated per cycle, in program order, in slots
+0 to 3 with no holes. Slot ``i`` uses bits ``[i*W +: W]`` of each packed field.
+
+.. table:: Allocate group
+
+   ===================  =====  ====  ==================================================
+   Signal               Dir    Bits  Description
+   ===================  =====  ====  ==================================================
+   ``s_alloc_valid``    in     4     Slot valid
+   ``s_alloc_tag``      in     4x8   ROB tag
+   ``s_alloc_op``       in     4x3   Op class
+   ``s_alloc_func``     in     4x8   AMO function or FENCE sets
+   ``s_alloc_size``     in     4x2   Access size
+   ``s_alloc_signed``   in     4     Sign-extend the loaded value
+   ``s_alloc_aq``       in     4     Acquire bit of LR, SC, AMO
+   ``s_alloc_rl``       in     4     Release bit of LR, SC, AMO
+   ``s_alloc_pc``       in     4x64  PC, indexes the dependence predictor
+   ``s_alloc_lq_idx``   out    4x7   LQ index given to the slot (same cycle)
+   ``s_alloc_sq_idx``   out    4x6   SQ index given to the slot (same cycle)
+   ``s_alloc_lq_free``  out    3     LQ entries the ROB may fill this cycle (0 to 4)
+   ``s_alloc_sq_free``  out    3     SQ entries the ROB may fill this cycle (0 to 4)
+   ===================  =====  ====  ==================================================
+
+The index outputs are combinational. The index of a slot is the queue's tail
+plus the number of earlier valid slots that take an entry in that queue. An index
+is meaningful only for a slot that takes an entry in that queue.
+
+The free counts are registered. The ROB must not allocate, in one cycle, more LQ
+or SQ entries than the counts shown in that cycle. The counts read zero during
+reset, in the first cycle after reset, in the cycle after any cycle with
+``s_flush_valid``, and while a mode change is pending (section 6.2). The ROB must
+not allocate in a cycle in which it sends a flush, because the indices of that
+cycle are computed from the tail before the flush.
+
+2.2 Issue
+---------
+
+Two load ports (``s_ld0_*``, ``s_ld1_*``) take LOAD and LR ops. The store-address
+port (``s_sta_*``) takes STORE, SC and AMO ops, and the store-data port
+(``s_std_*``) takes their data. Each port transfers when valid and ready are both
+high. The virtual address is base plus offset.
+
+.. table:: Issue ports
+
+   ========================  =====  ====  ===========================================
+   Signal                    Dir    Bits  Description
+   ========================  =====  ====  ===========================================
+   ``s_ldN_valid``           in     1     Load request
+   ``s_ldN_ready``           out    1     Port can take a request (registered)
+   ``s_ldN_tag``             in     8     ROB tag
+   ``s_ldN_lq_idx``          in     7     LQ index returned at allocation
+   ``s_ldN_base``            in     64    Base register value
+   ``s_ldN_offset``          in     64    Immediate offset
+   ``s_sta_valid``           in     1     Store-address request
+   ``s_sta_ready``           out    1     Port can take a request (registered)
+   ``s_sta_tag``             in     8     ROB tag
+   ``s_sta_sq_idx``          in     6     SQ index returned at allocation
+   ``s_sta_base``            in     64    Base register value
+   ``s_sta_offset``          in     64    Immediate offset
+   ``s_std_valid``           in     1     Store-data request
+   ``s_std_ready``           out    1     Port can take data (registered)
+   ``s_std_sq_idx``          in     6     SQ index returned at allocation
+   ``s_std_data``            in     64    Store data, right-aligned
+   ========================  =====  ====  ===========================================
+
+An op may be issued from the cycle after its allocation. Store address and store
+data are independent and may come in either order. A load ready output is low in
+a cycle in which its pipe's next stage is taken by a re-issued load or by the
+second half of a line-crossing load. The store-address ready output is low in a
+cycle in which its pipe is taken by the second half of a line-crossing store or
+by a store re-issued after a DTLB miss. Every ready output is low during reset
+and in the first cycle after it.
+
+Misaligned loads and stores are supported. An access that crosses a 64-byte line
+takes two passes through its pipe, one per line, and a page crossing is
+translated twice. A misaligned LR, SC or AMO raises an address-misaligned fault.
+
+2.3 Load Results
+----------------
+
+Each load pipe has a result port with no backpressure.
+
+.. table:: Load result port (N = 0, 1)
+
+   =====================  =====  ====  ============================================
+   Signal                 Dir    Bits  Description
+   =====================  =====  ====  ============================================
+   ``m_ldN_wake_valid``   out    1     Speculative wakeup, cycle 1 after issue
+   ``m_ldN_wake_tag``     out    8     Tag of the woken load
+   ``m_ldN_wb_valid``     out    1     Data writeback
+   ``m_ldN_wb_tag``       out    8     Tag of the written-back or cancelled load
+   ``m_ldN_wb_data``      out    64    Loaded value, sign- or zero-extended
+   ``m_ldN_wb_fault``     out    1     The load faulted, data is meaningless
+   ``m_ldN_cancel``       out    1     The load did not complete
+   =====================  =====  ====  ============================================
+
+A load issued in cycle 0 that hits in the L1D, with or without forwarding from the
+SQ or SB, is written back in cycle 3, so a dependent op issued in cycle 4 receives
+its data (load-to-use of four cycles). The wakeup for that load is given in cycle
+1. When a woken load cannot complete, ``m_ldN_cancel`` is asserted in cycle 3 with
+the load's tag. A cancelled LOAD is written back later by the same pipe. An LR or
+an IO load is always cancelled and its value is returned on the late result port.
+A line-crossing load is given no early wakeup and is written back one cycle later
+than an aligned load. A faulting load is written back with ``m_ldN_wb_fault``
+asserted, and the fault is also recorded in the oldest-fault register.
+
+2.4 Late Result
+---------------
+
+.. table:: Late result port
+
+   =================  =====  ====  ==============================================
+   Signal             Dir    Bits  Description
+   =================  =====  ====  ==============================================
+   ``m_late_valid``   out    1     Late value
+   ``m_late_tag``     out    8     Tag
+   ``m_late_data``    out    64    Value
+   =================  =====  ====  ==============================================
+
+The late port carries the value of an IO load, the value of an LR, the result of
+an SC (0 on success, 1 on failure), the old memory value of an AMO, and the
+replayed value of a load that mismatched. It has no backpressure. Every op that
+uses it produces exactly one late result per execution.
+
+2.5 Commit and Commit-Ready
+---------------------------
+
+.. table:: Commit and commit-ready
+
+   ======================  =====  ====  ============================================
+   Signal                  Dir    Bits  Description
+   ======================  =====  ====  ============================================
+   ``s_commit_valid``      in     4     Commit slot valid, in program order
+   ``s_commit_tag``        in     4x8   Tags of committed memory ops
+   ``m_cready_lq``         out    3     LQ entries from the LQ head that may commit
+   ``m_cready_sq``         out    3     SQ entries from the first uncommitted one
+                                        that may commit
+   ``m_fault_valid``       out    1     Oldest-fault register holds a fault
+   ``m_fault_tag``         out    8     Tag of the oldest faulting op
+   ``m_fault_cause``       out    4     RISC-V exception code
+   ``m_fault_vaddr``       out    64    Faulting virtual address
+   ======================  =====  ====  ============================================
+
+The commit-ready counts are registered. In a cycle they count consecutive entries
+from the heads that may commit, after every commit of earlier cycles. The ROB may
+commit in a cycle only ops that lie within those counts, oldest first. An op with
+both an LQ and an SQ entry (SC, AMO, FENCE.TSO) must lie within both. A load is
+commit-ready once it has passed the in-order check (section 5). A store is
+commit-ready once its address has translated in every half and its data has
+arrived. A head op is commit-ready once it has completed. A faulting op is
+commit-ready, and the ROB takes the trap when it reaches commit.
+
+The oldest-fault register keeps the faulting op with the smallest age. It is
+cleared when a flush removes that op.
+
+2.6 Flush, Head Tag and Squash
+------------------------------
+
+.. table:: Flush, head tag and squash
+
+   ==================  =====  ====  ============================================
+   Signal              Dir    Bits  Description
+   ==================  =====  ====  ============================================
+   ``s_flush_valid``   in     1     Remove every op at or after the tag
+   ``s_flush_tag``     in     8     Oldest tag removed
+   ``s_head_tag``      in     8     Tag of the oldest uncommitted instruction
+   ``m_squash_valid``  out    1     A load's replayed value differed
+   ``m_squash_tag``    out    8     Tag of that load
+   ==================  =====  ====  ============================================
+
+The age of a tag is its distance from the head tag, ``(tag - s_head_tag) mod 256``.
+A flush at tag T removes every LQ and SQ entry and every op in flight whose age is
+at least the age of T, in the cycle the flush arrives. Committed stores, the SB
+and a head op that has started are never removed. The ROB never sends a flush
+that would remove a head op the LSU has started, and it never sends a flush when
+no op younger than the mispredicted instruction exists, so the flush tag is never
+the head tag.
+
+A squash names a load whose replayed value differed from its early value. The
+replayed value is sent on the late result port in the same cycle or earlier. The
+ROB keeps the load, commits it with the replayed value, and removes every younger
+op with a flush at the next younger tag when one exists. It commits nothing
+younger than the load before that flush. The load becomes commit-ready in the
+cycle after the squash at the earliest.
+
+3. DTLB Ports
+=============
+
+Each of the three AGUs (load pipe 0, load pipe 1, store address) has its own DTLB
+port, ``m_tlbN_*``. A request in cycle c is answered in cycle c+1. There is no
+backpressure.
+
+.. table:: DTLB port (N = 0, 1, 2)
+
+   =======================  =====  ====  =========================================
+   Signal                   Dir    Bits  Description
+   =======================  =====  ====  =========================================
+   ``m_tlbN_req_valid``     out    1     Translation request
+   ``m_tlbN_req_vaddr``     out    64    Virtual address
+   ``m_tlbN_req_store``     out    1     Store, SC or AMO access
+   ``m_tlbN_resp_hit``      in     1     Translation found (cycle c+1)
+   ``m_tlbN_resp_paddr``    in     48    Physical address
+   ``m_tlbN_resp_fault``    in     2     0 none, 1 page fault, 2 access fault
+   ``m_tlbN_resp_io``       in     1     Uncached IO page
+   ``m_tlb_walk_done``      in     1     A page walk finished (shared)
+   =======================  =====  ====  =========================================
+
+A response with hit low and no fault is a miss. The access is parked and tried
+again after the next ``m_tlb_walk_done`` pulse. The DTLB must report walk-done
+strictly after every miss response that the walk answers. A fault is reported
+with hit high or low. A non-canonical address (bits 63 to 47 not all equal)
+raises a page fault without regard to the DTLB response.
+
+4. L1D Ports
+============
+
+The L1D is 64 KiB, 16-way, with 64-byte lines. Its set index lies inside the 4 KiB
+page offset, so a load can start before translation.
+
+4.1 Load Read Ports
+-------------------
+
+.. table:: Load read port (N = 0, 1)
+
+   ==========================  =====  ====  ======================================
+   Signal                      Dir    Bits  Description
+   ==========================  =====  ====  ======================================
+   ``m_l1ldN_req_valid``       out    1     Request (cycle c)
+   ``m_l1ldN_req_offset``      out    12    Page offset of the first byte
+   ``m_l1ldN_req_size``        out    2     Access size
+   ``m_l1ldN_tag_ppn``         out    36    Physical page number (cycle c+1)
+   ``m_l1ldN_tag_kill``        out    1     Abandon the request (cycle c+1)
+   ``m_l1ldN_resp_valid``      in     1     Response (cycle c+2)
+   ``m_l1ldN_resp_code``       in     2     0 hit, 1 miss, 2 retry
+   ``m_l1ldN_resp_mshr``       in     4     MSHR of a miss
+   ``m_l1ldN_resp_data``       in     128   16 bytes from the 8-byte-aligned address
+   ==========================  =====  ====  ======================================
+
+Byte ``i`` of the response data is memory byte ``(addr & ~7) + i``. Bytes past the
+end of the line are don't-care. A killed request gets no response and never
+allocates an MSHR. A miss allocates an MSHR whose fill is later reported on the
+event port. A retry allocates nothing.
+
+4.2 Replay Read Port
+--------------------
+
+.. table:: Replay read port
+
+   ============================  =====  ====  ====================================
+   Signal                        Dir    Bits  Description
+   ============================  =====  ====  ====================================
+   ``m_l1rp_req_valid``          out    1     Request (cycle c)
+   ``m_l1rp_req_addr``           out    48    Physical address
+   ``m_l1rp_req_kind``           out    2     0 replay, 1 uncached, 2 locked
+   ``m_l1rp_req_mshr_valid``     out    1     Collect an uncached result
+   ``m_l1rp_req_mshr``           out    4     MSHR holding that result
+   ``m_l1rp_resp_valid``         in     1     Response (cycle c+2)
+   ``m_l1rp_resp_code``          in     2     0 hit, 1 miss, 2 retry
+   ``m_l1rp_resp_mshr``          in     4     MSHR of a miss
+   ``m_l1rp_resp_data``          in     128   16 bytes from the 8-byte-aligned address
+   ============================  =====  ====  ====================================
+
+A replay read is an ordinary cached read. An uncached read is performed at the
+device exactly once. When the device cannot answer by cycle c+2 the L1D answers
+miss with an MSHR, keeps the returned data under it, and reports a fill of that
+MSHR when the data is there. The LSU then repeats the request with
+``m_l1rp_req_mshr_valid`` and the MSHR, and the L1D answers hit with the kept data
+without a new device access. A locked read gains write permission for the line and
+defers every external invalidation of it until a line write with unlock. Before
+it grants a new lock on a line the L1D performs the invalidations it deferred for
+that line. The LSU holds at most one lock, and it always unlocks a held line
+before it sends another locked read.
+
+4.3 Line-Write Port
+-------------------
+
+.. table:: Line-write port
+
+   ============================  =====  ====  ====================================
+   Signal                        Dir    Bits  Description
+   ============================  =====  ====  ====================================
+   ``m_l1wr_req_valid``          out    1     Write request (cycle c)
+   ``m_l1wr_req_line``           out    42    Line address (PA bits 47:6)
+   ``m_l1wr_req_data``           out    512   Line data, byte j in bits 8j+7:8j
+   ``m_l1wr_req_mask``           out    64    Byte enables
+   ``m_l1wr_req_ordered``        out    1     Ordered write (TSO)
+   ``m_l1wr_req_unlock``         out    1     Release the lock on this line
+   ``m_l1wr_req_uncached``       out    1     IO write
+   ``m_l1wr_resp_valid``         in     1     Response, exactly cycle c+2
+   ``m_l1wr_resp_code``          in     2     0 done, 1 miss, 2 order, 3 busy
+   ``m_l1wr_resp_mshr``          in     4     MSHR whose fill answers a miss
+   ============================  =====  ====  ====================================
+
+The port takes one request per cycle and answers every request exactly two
+cycles later. Done means the write is performed. Miss means the line is not
+writable and an MSHR was allocated. Busy means no MSHR was free. Order means an
+earlier ordered write was refused. Ordered writes are performed in request order.
+After refusing one, the L1D refuses every later ordered write until the refused
+line is sent again. A write with unlock and an empty mask only releases the lock.
+A locked line keeps write permission until its unlock, so the unlocking write is
+always done.
+
+4.4 Event Port
+--------------
+
+.. table:: Event port
+
+   =========================  =====  ====  =======================================
+   Signal                     Dir    Bits  Description
+   =========================  =====  ====  =======================================
+   ``s_l1ev_inv_valid``       in     1     External invalidation or eviction
+   ``s_l1ev_inv_line``        in     42    Its line address
+   ``s_l1ev_fill_valid``      in     1     A fill completed
+   ``s_l1ev_fill_line``       in     42    Its line address
+   ``s_l1ev_fill_mshr``       in     4     The MSHR it answers
+   =========================  =====  ====  =======================================
+
+The event port has no backpressure. One invalidation and one fill can be reported
+per cycle.
+
+4.5 L1D Timing Rules
+--------------------
+
+The LSU depends on five rules, which the testbench L1D asserts.
+
+1. A fill is reported strictly after every miss or refusal response that it
+   answers.
+2. A locked line keeps write permission until its unlock.
+3. An invalidation or eviction is reported in the cycle it takes effect, ahead of
+   every fill, read response and write acknowledgement that the L1D produces after
+   it.
+4. A read requested in or after the cycle in which an invalidation of its line is
+   reported misses that line.
+5. A read requested after the response that acknowledges a line write sees that
+   write.
+
+5. Ordering and Replay
+======================
+
+5.1 In-Order Check
+------------------
+
+Every load records, when it executes, a reordered flag (an older LQ entry had not
+executed), an unresolved flag (an older store address had not translated), a
+snoop stamp per line touched (the value of the snoop epoch bucket of that line),
+a fill stamp (the fill epoch) and a replay stamp (the replay epoch). Each
+invalidation increments the bucket of its line, each fill increments the fill
+epoch, and each replay request increments the replay epoch. A load completing in
+the other pipe in the same cycle counts as executed. LR, SC, AMO, FENCE,
+FENCE.TSO and IO loads count as not executed until they complete at the head.
+
+Loads are then checked in program order. The filter is applied at the check,
+after every older load has passed it, and a load counts as reordered also when
+an older load was replayed after it executed (its replay stamp differs from the
+replay epoch). A counter wrap sets a flag that makes every affected stamp read as
+changed.
+
+.. table:: Filters (register FILTER)
+
+   =====  ==================================  =========================================
+   Code   Filter                              The load is replayed when
+   =====  ==================================  =========================================
+   0      No-unresolved-store with            unresolved, or reordered and a snoop
+          no-recent-snoop (reset default)     stamp changed
+   1      No-unresolved-store with            unresolved, or reordered and the fill
+          no-recent-miss                      stamp changed
+   2      No-reorder                          reordered or unresolved
+   3      Replay-all                          always
+   =====  ==================================  =========================================
+
+A replay waits until every older store has left the SQ, reads the L1D replay port
+for each line of the load, and merges the SB bytes sampled in the request cycle.
+When the replayed bytes differ from the early value, the LSU sends the replayed
+value on the late result port and raises the squash in the same cycle, at most two
+cycles after the replay data arrived. The load then commits with that value and is
+never replayed again. A remote write and restore of the same value between early
+execution and replay therefore causes no squash. IO loads, LR, SC, AMO, fences and
+faulting ops are never replayed.
+
+5.2 Modes
+---------
+
+In both modes every load stays ordered with every older load, which RVWMO allows
+but does not require. In RVWMO mode the SB merges stores into any open entry for
+the line and drains entries in any order, keeping two entries for one line in age
+order. A FENCE.TSO becomes a barrier in the SB, so younger stores neither merge
+into nor drain ahead of older entries. In TSO mode the SB merges only into its
+youngest entry and drains oldest first with ordered line writes, and a FENCE.TSO
+has no effect. In TSO mode an AMO, LR or SC waits for the SB to drain, as in
+RVWMO.
+
+6. Head Operations and Modes
+============================
+
+6.1 Head Operations
+-------------------
+
+FENCE, FENCE.TSO, LR, SC, AMO and IO loads execute only when their tag equals
+``s_head_tag``. Each one except FENCE.TSO first waits until every committed store
+has left the SQ and the SB is empty.
+
+.. table:: Head operations
+
+   ==========  ===========================================================================
+   Op          Execution
+   ==========  ===========================================================================
+   FENCE       Completes after the drain
+   FENCE.TSO   Completes at once; its SQ entry becomes an SB barrier in RVWMO mode
+   LR          Unlock of any held line, locked read, value on the late port, reservation
+               set, lock released by the SC or after 64 cycles
+   SC          Line write with unlock and result 0 when the reservation is valid and
+               on the same line, else result 1; the reservation is cleared
+   AMO         Unlock of any held line, locked read, ALU, line write with unlock, old
+               value on the late port
+   IO load     Uncached read, value on the late port, never replayed
+   ==========  ===========================================================================
+
+The reservation is cleared by an SC, by an invalidation of its line, and in the
+cycle in which the 64-cycle timeout sends its unlock.
+
+6.2 Mode Change
+---------------
+
+A write to the MODE register that changes the mode makes the change pending. While
+it is pending both free counts read zero. When the LQ, the SQ and the SB are all
+empty the new mode takes effect, the status field shows it, and allocation
+resumes.
+
+7. Requests That Meet
+=====================
+
+The table below gives the outcome wherever two requests meet on one address,
+entry or port in the same cycle, or the order in which they are seen.
+
+.. table:: Outcomes of meeting requests
+
+   =============================================  ==============================================
+   Case                                           Outcome
+   =============================================  ==============================================
+   Store address resolves (S2) in the cycle a     The load sees the store as resolved and checks
+   younger load searches the SQ (L2)              it for overlap.
+   Store address resolves in the cycle after a    The load is flagged unresolved and will replay.
+   younger load searched the SQ
+   A store moves from the SQ to the SB in the     The load sees the store in exactly one of them.
+   cycle a load searches both
+   Line-write acknowledge in the cycle a load's   The entry stays searchable for two cycles after
+   L1D request is sent                            the acknowledge, so the load finds the bytes.
+   Invalidation in the cycle a load stamps its    The stamp is taken before the event is
+   bucket (L1)                                    counted, so the load sees a change.
+   Counter wrap while a load is in L1 to L3       The load records the wrap and reads as changed.
+   Fill of an MSHR and a miss response naming it  The fill is always later (L1D rule 1).
+   Walk-done and a DTLB miss response             Walk-done is always later than the misses it
+                                                  answers. A walk-done in the cycle a load parks
+                                                  wakes it.
+   Store leaves the SQ, resolves or receives      The parked load is woken at once.
+   data in the cycle a load parks on it
+   Flush and allocation in the same cycle         Not allowed. Free counts read zero in the
+                                                  cycle after a flush, and allocation resumes in
+                                                  the cycle after that.
+   Flush and a head op that has started           The ROB never sends it.
+   Flush and a head op that has not started       The op is removed like any other.
+   Squash and commit in the same cycle            The ROB acts on the squash first and commits
+                                                  nothing younger than the squashed load.
+   Two loads of one group complete together       Neither is reordered with respect to the other.
+   Two stores to one line in the SB               RVWMO: merged, or drained in age order.
+                                                  TSO: merged only into the youngest entry.
+   Store-data and store-address for one entry     Either order; the entry resolves when both
+                                                  halves translate and is ready when data came.
+   Reservation line invalidated and SC            An invalidation in or before the SC's check
+   in the same cycle                              cycle fails the SC.
+   Two issue ports naming one LQ index            Not allowed; the ROB issues each op once.
+   =============================================  ==============================================
+
+8. Reset
+========
+
+Reset is synchronous and active-high, and the block has a single clock domain, so a
+reset always resets the whole block. While ``rst`` is high every valid bit, pointer
+and state machine is cleared, every ready output and free count is low, no request
+is driven on any port and every result port is idle. No port accepts a transfer
+while ``rst`` is high. In the first cycle after reset the ready outputs and free
+counts are still low, and they rise from the second cycle. RAM contents are not
+reset, and nothing depends on their initial values. APB ``pready`` is low during
+reset. The mode returns to RVWMO, the filter to its default and every counter to
+zero.
+
+9. Register Port
+================
+
+The register port is an APB slave with 32-bit data and a 12-bit address, on
+``clk`` and ``rst``. The registers are specified in the register description.
+
+.. table:: APB port
+
+   ====================  =====  ====  ==========================================
+   Signal                Dir    Bits  Description
+   ====================  =====  ====  ==========================================
+   ``s_apb_psel``        in     1     Select
+   ``s_apb_penable``     in     1     Access phase
+   ``s_apb_pwrite``      in     1     Write
+   ``s_apb_paddr``       in     12    Byte address
+   ``s_apb_pwdata``      in     32    Write data
+   ``s_apb_prdata``      out    32    Read data
+   ``s_apb_pready``      out    1     Transfer completes
+   ``s_apb_pslverr``     out    1     Unmapped address
+   ====================  =====  ====  ==========================================
