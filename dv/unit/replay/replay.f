@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/nb_lsu_replay.v
+dv/sva/nb_lsu_replay_chk.sv
+dv/unit/replay/tb_replay.sv

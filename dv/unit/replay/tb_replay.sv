@@ -1,0 +1,1568 @@
+// ============================================================================
+// tb_replay.sv : replay and compare unit testbench
+// ============================================================================
+`include "nb_lsu_defs.vh"
+
+module tb_replay;
+
+    // ========================================================================
+    // Sizes
+    // ========================================================================
+    localparam LQD = 6;
+    localparam SQD = 8;
+    localparam EW = 3;
+    localparam LIW = 3;
+    localparam LPW = LIW + 1;
+    localparam SIW = 3;
+    localparam SPW = SIW + 1;
+    localparam NBK = 16;
+    localparam MEM_BYTES = 8192;
+    localparam LOAD_LINES = 64;
+
+    // ========================================================================
+    // DUT connections
+    // ========================================================================
+    logic              clk = 1'b0;
+    logic              rst;
+    logic [       1:0] filter;
+    logic              s_ev_inv_valid;
+    logic [      41:0] s_ev_inv_line;
+    logic              s_ev_fill_valid;
+    logic [       3:0] s_ev_fill_mshr;
+    wire  [NBK*EW-1:0] snoop_epochs;
+    wire  [    EW-1:0] fill_epoch;
+    wire  [    EW-1:0] rpl_epoch;
+    wire  [   NBK-1:0] snoop_wrap;
+    wire               fill_wrap;
+    wire               rpl_wrap;
+    wire               any_wrap;
+    logic [   LPW-1:0] lq_head_ptr;
+    logic [   LPW-1:0] lq_tail_ptr;
+    logic [   SPW-1:0] sq_head_ptr;
+    logic [       7:0] head_tag;
+    logic              flush_valid;
+    logic [       7:0] flush_tag;
+    wire  [   LPW-1:0] chk_ptr;
+    logic [       3:0] win_valid;
+    logic [       3:0] win_done;
+    logic [       3:0] win_nocheck;
+    logic [       3:0] win_reord;
+    logic [       3:0] win_unres;
+    logic [       3:0] win_wrapped;
+    logic [       3:0] win_split;
+    logic [  4*EW-1:0] win_snoop0;
+    logic [  4*EW-1:0] win_snoop1;
+    logic [      15:0] win_bucket0;
+    logic [      15:0] win_bucket1;
+    logic [  4*EW-1:0] win_fill;
+    logic [  4*EW-1:0] win_rpl;
+    logic [       7:0] det_tag;
+    logic [      47:0] det_pa;
+    logic [      41:0] det_pa_hi;
+    logic [       1:0] det_size;
+    logic              det_signed;
+    logic [   SPW-1:0] det_sq_pos;
+    logic [      10:0] det_ssit;
+    logic [      10:0] det_unres_ssit;
+    wire               val_rd_en;
+    wire  [   LIW-1:0] val_rd_idx;
+    logic [      63:0] val_rd_data;
+    wire               sbr_valid;
+    wire  [      41:0] sbr_line;
+    wire  [       2:0] sbr_dw;
+    logic [     127:0] sbr_data;
+    logic [      15:0] sbr_mask;
+    wire               m_rp_req_valid;
+    wire  [      47:0] m_rp_req_addr;
+    wire  [       1:0] m_rp_req_kind;
+    wire               m_rp_req_mshr_valid;
+    wire  [       3:0] m_rp_req_mshr;
+    logic              m_rp_resp_valid;
+    logic [       1:0] m_rp_resp_code;
+    logic [       3:0] m_rp_resp_mshr;
+    logic [     127:0] m_rp_resp_data;
+    logic              hop_rd_valid;
+    wire               hop_rd_ready;
+    logic [      47:0] hop_rd_addr;
+    logic [       1:0] hop_rd_kind;
+    logic              hop_rd_mshr_valid;
+    logic [       3:0] hop_rd_mshr;
+    wire               hop_resp_valid;
+    wire  [       1:0] hop_resp_code;
+    wire  [       3:0] hop_resp_mshr;
+    wire  [     127:0] hop_resp_data;
+    logic              hop_late_valid;
+    logic [       7:0] hop_late_tag;
+    logic [      63:0] hop_late_data;
+    wire               m_late_valid;
+    wire  [       7:0] m_late_tag;
+    wire  [      63:0] m_late_data;
+    wire               m_squash_valid;
+    wire  [       7:0] m_squash_tag;
+    wire               train_valid;
+    wire  [      10:0] train_load_ssit;
+    wire  [      10:0] train_store_ssit;
+    wire               cnt_replay;
+    wire               cnt_squash_unres;
+    wire               cnt_squash_epoch;
+    wire               cnt_squash_both;
+    wire               cnt_squash_other;
+
+    always #5 clk = ~clk;
+
+    nb_lsu_replay #(
+        .LQ_DEPTH(LQD),
+        .SQ_DEPTH(SQD),
+        .EPOCH_W (EW)
+    ) dut (
+        .clk                (clk),
+        .rst                (rst),
+        .filter             (filter),
+        .s_ev_inv_valid     (s_ev_inv_valid),
+        .s_ev_inv_line      (s_ev_inv_line),
+        .s_ev_fill_valid    (s_ev_fill_valid),
+        .s_ev_fill_mshr     (s_ev_fill_mshr),
+        .snoop_epochs       (snoop_epochs),
+        .fill_epoch         (fill_epoch),
+        .rpl_epoch          (rpl_epoch),
+        .snoop_wrap         (snoop_wrap),
+        .fill_wrap          (fill_wrap),
+        .rpl_wrap           (rpl_wrap),
+        .any_wrap           (any_wrap),
+        .lq_head_ptr        (lq_head_ptr),
+        .lq_tail_ptr        (lq_tail_ptr),
+        .sq_head_ptr        (sq_head_ptr),
+        .head_tag           (head_tag),
+        .flush_valid        (flush_valid),
+        .flush_tag          (flush_tag),
+        .chk_ptr            (chk_ptr),
+        .win_valid          (win_valid),
+        .win_done           (win_done),
+        .win_nocheck        (win_nocheck),
+        .win_reord          (win_reord),
+        .win_unres          (win_unres),
+        .win_wrapped        (win_wrapped),
+        .win_split          (win_split),
+        .win_snoop0         (win_snoop0),
+        .win_snoop1         (win_snoop1),
+        .win_bucket0        (win_bucket0),
+        .win_bucket1        (win_bucket1),
+        .win_fill           (win_fill),
+        .win_rpl            (win_rpl),
+        .det_tag            (det_tag),
+        .det_pa             (det_pa),
+        .det_pa_hi          (det_pa_hi),
+        .det_size           (det_size),
+        .det_signed         (det_signed),
+        .det_sq_pos         (det_sq_pos),
+        .det_ssit           (det_ssit),
+        .det_unres_ssit     (det_unres_ssit),
+        .val_rd_en          (val_rd_en),
+        .val_rd_idx         (val_rd_idx),
+        .val_rd_data        (val_rd_data),
+        .sbr_valid          (sbr_valid),
+        .sbr_line           (sbr_line),
+        .sbr_dw             (sbr_dw),
+        .sbr_data           (sbr_data),
+        .sbr_mask           (sbr_mask),
+        .m_rp_req_valid     (m_rp_req_valid),
+        .m_rp_req_addr      (m_rp_req_addr),
+        .m_rp_req_kind      (m_rp_req_kind),
+        .m_rp_req_mshr_valid(m_rp_req_mshr_valid),
+        .m_rp_req_mshr      (m_rp_req_mshr),
+        .m_rp_resp_valid    (m_rp_resp_valid),
+        .m_rp_resp_code     (m_rp_resp_code),
+        .m_rp_resp_mshr     (m_rp_resp_mshr),
+        .m_rp_resp_data     (m_rp_resp_data),
+        .hop_rd_valid       (hop_rd_valid),
+        .hop_rd_ready       (hop_rd_ready),
+        .hop_rd_addr        (hop_rd_addr),
+        .hop_rd_kind        (hop_rd_kind),
+        .hop_rd_mshr_valid  (hop_rd_mshr_valid),
+        .hop_rd_mshr        (hop_rd_mshr),
+        .hop_resp_valid     (hop_resp_valid),
+        .hop_resp_code      (hop_resp_code),
+        .hop_resp_mshr      (hop_resp_mshr),
+        .hop_resp_data      (hop_resp_data),
+        .hop_late_valid     (hop_late_valid),
+        .hop_late_tag       (hop_late_tag),
+        .hop_late_data      (hop_late_data),
+        .m_late_valid       (m_late_valid),
+        .m_late_tag         (m_late_tag),
+        .m_late_data        (m_late_data),
+        .m_squash_valid     (m_squash_valid),
+        .m_squash_tag       (m_squash_tag),
+        .train_valid        (train_valid),
+        .train_load_ssit    (train_load_ssit),
+        .train_store_ssit   (train_store_ssit),
+        .cnt_replay         (cnt_replay),
+        .cnt_squash_unres   (cnt_squash_unres),
+        .cnt_squash_epoch   (cnt_squash_epoch),
+        .cnt_squash_both    (cnt_squash_both),
+        .cnt_squash_other   (cnt_squash_other)
+    );
+
+    // ========================================================================
+    // Load queue model
+    // ========================================================================
+    bit             e_valid      [      LQD];
+    bit             e_done       [      LQD];
+    bit             e_stamped    [      LQD];
+    bit             e_nocheck    [      LQD];
+    bit             e_reord      [      LQD];
+    bit             e_unres      [      LQD];
+    bit             e_wrapped    [      LQD];
+    bit             e_split      [      LQD];
+    bit             e_signed     [      LQD];
+    logic [    1:0] e_size       [      LQD];
+    logic [ EW-1:0] e_snoop0     [      LQD];
+    logic [ EW-1:0] e_snoop1     [      LQD];
+    logic [    3:0] e_bucket0    [      LQD];
+    logic [    3:0] e_bucket1    [      LQD];
+    logic [ EW-1:0] e_fill       [      LQD];
+    logic [ EW-1:0] e_rpl        [      LQD];
+    logic [    7:0] e_tag        [      LQD];
+    logic [   47:0] e_pa         [      LQD];
+    logic [   41:0] e_pa_hi      [      LQD];
+    logic [SPW-1:0] e_sq_pos     [      LQD];
+    logic [   10:0] e_ssit       [      LQD];
+    logic [   10:0] e_unres_ssit [      LQD];
+    logic [   63:0] e_value      [      LQD];
+    int             e_id         [      LQD];
+
+    int             head_flat;
+    int             tail_flat;
+    int             sq_head_flat;
+    int             sq_tail_flat;
+    logic [    7:0] next_tag;
+    int             next_id;
+
+    // Epoch model
+    logic [ EW-1:0] m_snoop      [      NBK];
+    logic [ EW-1:0] m_fill;
+    logic [ EW-1:0] m_rpl;
+
+    // Memory and committed store buffer model
+    logic [    7:0] mem          [MEM_BYTES];
+    logic [    7:0] sb_byte      [MEM_BYTES];
+    bit             sb_has       [MEM_BYTES];
+
+    // Per load scoreboard, by allocation id
+    bit             replayed     [int];
+    bit             need_seen    [int];
+    bit   [    1:0] got_half     [int];
+    logic [   63:0] exp_raw      [int];
+    int             arrival      [int];
+    int             squash_cyc   [int];
+    bit             passed       [int];
+    bit             removed      [int];
+    bit             hop_late_at  [int];
+
+    int             cyc;
+    int             errors;
+    int             n_replays;
+    int             n_squash;
+    int             n_pass;
+    int             n_hop;
+
+    // ========================================================================
+    // Knobs, in percent per cycle
+    // ========================================================================
+    int p_alloc, p_done, p_commit, p_inv, p_inv_write, p_fill_spur, p_hop_rd, p_hop_late;
+    int p_miss, p_retry, p_flush, p_sq_adv, p_sb_write, p_sb_drain, p_corrupt;
+    int p_reord, p_unres, p_split, p_nocheck, p_filter_change;
+    bit fill_hold;
+    bit rob_flush_on_squash;
+
+    // ========================================================================
+    // Helpers
+    // ========================================================================
+    function automatic int idx_of(int flat);
+        return flat % LQD;
+    endfunction
+
+    function automatic logic [LPW-1:0] lq_ptr(int flat);
+        return {flat >= LQD, LIW'(flat % LQD)};
+    endfunction
+
+    function automatic int lq_flat(logic [LPW-1:0] ptr);
+        return ptr[LPW-1] ? int'(ptr[LIW-1:0]) + LQD : int'(ptr[LIW-1:0]);
+    endfunction
+
+    function automatic logic [SPW-1:0] sq_ptr(int flat);
+        return {flat >= SQD, SIW'(flat % SQD)};
+    endfunction
+
+    function automatic int lq_count();
+        return (tail_flat - head_flat + 2 * LQD) % (2 * LQD);
+    endfunction
+
+    function automatic int sq_count();
+        return (sq_tail_flat - sq_head_flat + 2 * SQD) % (2 * SQD);
+    endfunction
+
+    function automatic logic [3:0] bucket_of_line(logic [41:0] line);
+        return line[3:0] ^ {2'b00, line[5:4]};
+    endfunction
+
+    function automatic bit chance(int pct);
+        return ($urandom_range(99) < pct);
+    endfunction
+
+    function automatic logic [7:0] seen_byte(int addr);
+        return sb_has[addr] ? sb_byte[addr] : mem[addr];
+    endfunction
+
+    function automatic logic [63:0] extend(logic [63:0] raw, logic [1:0] size, bit sgn);
+        case (size)
+            2'd0:    return sgn ? {{56{raw[7]}}, raw[7:0]} : {56'b0, raw[7:0]};
+            2'd1:    return sgn ? {{48{raw[15]}}, raw[15:0]} : {48'b0, raw[15:0]};
+            2'd2:    return sgn ? {{32{raw[31]}}, raw[31:0]} : {32'b0, raw[31:0]};
+            default: return raw;
+        endcase
+    endfunction
+
+    // Byte address of load byte k, and which line half holds it
+    function automatic int byte_addr(int i, int k, output int half);
+        int off = int'(e_pa[i][5:0]) + k;
+        if (off < 64) begin
+            half = 0;
+            return int'(e_pa[i][12:0]) + k;
+        end
+        half = 1;
+        return int'(e_pa_hi[i][6:0]) * 64 + off - 64;
+    endfunction
+
+    function automatic logic [63:0] current_raw(int i);
+        logic [63:0] raw = '0;
+        int h;
+        for (int k = 0; k < (1 << e_size[i]); k++) raw[k*8+:8] = seen_byte(byte_addr(i, k, h));
+        return raw;
+    endfunction
+
+    // Replay need from the filter table
+    function automatic bit model_need(int i);
+        bit rpl_changed = e_wrapped[i] || (e_rpl[i] != m_rpl);
+        bit reordered = e_reord[i] || rpl_changed;
+        bit snooped = e_wrapped[i] || (e_snoop0[i] != m_snoop[e_bucket0[i]]) ||
+                      (e_split[i] && (e_snoop1[i] != m_snoop[e_bucket1[i]]));
+        bit filled = e_wrapped[i] || (e_fill[i] != m_fill);
+        case (filter)
+            `NB_FILTER_ALL:      return 1'b1;
+            `NB_FILTER_NO_REORD: return reordered || e_unres[i];
+            `NB_FILTER_NUS_NRM:  return e_unres[i] || (reordered && filled);
+            default:             return e_unres[i] || (reordered && snooped);
+        endcase
+    endfunction
+
+    // ========================================================================
+    // Window and detail at the check pointer
+    // ========================================================================
+    always_comb begin
+        automatic int base = lq_flat(chk_ptr);
+        automatic int i0 = idx_of(base);
+        for (int w = 0; w < 4; w++) begin
+            automatic int i = idx_of(base + w);
+            win_valid[w]         = e_valid[i];
+            win_done[w]          = e_done[i];
+            win_nocheck[w]       = e_nocheck[i];
+            win_reord[w]         = e_reord[i];
+            win_unres[w]         = e_unres[i];
+            win_wrapped[w]       = e_wrapped[i];
+            win_split[w]         = e_split[i];
+            win_snoop0[w*EW+:EW] = e_snoop0[i];
+            win_snoop1[w*EW+:EW] = e_snoop1[i];
+            win_bucket0[w*4+:4]  = e_bucket0[i];
+            win_bucket1[w*4+:4]  = e_bucket1[i];
+            win_fill[w*EW+:EW]   = e_fill[i];
+            win_rpl[w*EW+:EW]    = e_rpl[i];
+        end
+        det_tag        = e_tag[i0];
+        det_pa         = e_pa[i0];
+        det_pa_hi      = e_pa_hi[i0];
+        det_size       = e_size[i0];
+        det_signed     = e_signed[i0];
+        det_sq_pos     = e_sq_pos[i0];
+        det_ssit       = e_ssit[i0];
+        det_unres_ssit = e_unres_ssit[i0];
+    end
+
+    always_comb begin
+        lq_head_ptr = lq_ptr(head_flat);
+        lq_tail_ptr = lq_ptr(tail_flat);
+        sq_head_ptr = sq_ptr(sq_head_flat);
+        head_tag    = (lq_count() != 0) ? e_tag[idx_of(head_flat)] : next_tag;
+    end
+
+    // ========================================================================
+    // Entry creation
+    // ========================================================================
+    task automatic stamp(int i);
+        e_snoop0[i]  = m_snoop[e_bucket0[i]];
+        e_snoop1[i]  = m_snoop[e_bucket1[i]];
+        e_fill[i]    = m_fill;
+        e_rpl[i]     = m_rpl;
+        e_wrapped[i] = 1'b0;
+        e_stamped[i] = 1'b1;
+    endtask
+
+    task automatic set_done(int i, bit corrupt);
+        logic [63:0] raw = current_raw(i);
+        if (!e_stamped[i]) stamp(i);
+        if (corrupt) raw[$urandom_range((8<<e_size[i])-1)] ^= 1'b1;
+        e_value[i] = extend(raw, e_size[i], e_signed[i]);
+        e_done[i]  = 1'b1;
+    endtask
+
+    task automatic alloc(int size, bit split, bit nocheck, bit reord, bit unres, int stores,
+                         output int i);
+        int n = 1 << size;
+        int line = $urandom_range(LOAD_LINES - 2);
+        int off;
+        i = idx_of(tail_flat);
+        if (split && n > 1) off = 64 - $urandom_range(n - 1, 1);
+        else off = $urandom_range(64 - n);
+        e_valid[i]      = 1'b1;
+        e_done[i]       = 1'b0;
+        e_stamped[i]    = 1'b0;
+        e_nocheck[i]    = nocheck;
+        e_reord[i]      = reord;
+        e_unres[i]      = unres;
+        e_wrapped[i]    = 1'b0;
+        e_split[i]      = split && (n > 1);
+        e_size[i]       = size[1:0];
+        e_signed[i]     = $urandom_range(1);
+        e_pa[i]         = 48'(line * 64 + off);
+        e_pa_hi[i]      = 42'(line + 1);
+        e_bucket0[i]    = bucket_of_line(42'(line));
+        e_bucket1[i]    = e_split[i] ? bucket_of_line(42'(line + 1)) : 4'($urandom);
+        e_tag[i]        = next_tag + 8'($urandom_range(1));
+        next_tag        = e_tag[i] + 8'd1;
+        e_sq_pos[i]     = sq_ptr(sq_tail_flat);
+        e_ssit[i]       = 11'($urandom);
+        e_unres_ssit[i] = 11'($urandom);
+        e_id[i]         = next_id;
+        next_id++;
+        tail_flat = (tail_flat + 1) % (2 * LQD);
+        for (int s = 0; s < stores && sq_count() < SQD; s++)
+            sq_tail_flat = (sq_tail_flat + 1) % (2 * SQD);
+    endtask
+
+    // ========================================================================
+    // Cycle engine
+    // ========================================================================
+    typedef struct {
+        bit           valid;
+        bit           mine;
+        bit           hop;
+        int           id;
+        int           half;
+        logic [1:0]   code;
+        logic [3:0]   mshr;
+        logic [127:0] data;
+    } resp_t;
+
+    resp_t         resp_pipe        [4];
+    logic  [127:0] sb_next_data;
+    logic  [ 15:0] sb_next_mask;
+    bit            sb_next_valid;
+    bit            val_next_valid;
+    logic  [ 63:0] val_next_data;
+
+    int            fill_due_cyc     [$];
+    logic  [  3:0] fill_due_mshr    [$];
+
+    // previous-cycle view for the pass check
+    int            prev_chk_flat;
+    bit            prev_flush;
+    bit            prev_wait;
+    bit            prev_squash;
+    int            prev_ids         [4];
+    bit            prev_need        [4];
+    bit            prev_ok          [4];
+    bit            prev_nocheck     [4];
+
+    // squash handling by the ROB model
+    bit            tb_wait;
+    int            sq_flush_at;
+    logic  [  7:0] sq_flush_tag;
+    bit            sq_flush_pending;
+    bit            alloc_block;
+
+    // directed injection for the next cycle
+    bit            inj_flush;
+    logic  [  7:0] inj_flush_tag;
+
+    task automatic fail(string msg);
+        errors++;
+        $error("cycle %0d: %s", cyc, msg);
+    endtask
+
+    function automatic logic [127:0] l1d_window(logic [47:0] addr);
+        logic [127:0] d;
+        int base = int'(addr[12:0]) & ~7;
+        for (int b = 0; b < 16; b++) begin
+            if ((int'(addr[5:3]) * 8 + b) < 64) d[b*8+:8] = mem[base+b];
+            else d[b*8+:8] = 8'($urandom);
+        end
+        return d;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Sample and check the cycle that just ended
+    // ------------------------------------------------------------------------
+    bit samp_mine_req;
+    bit samp_val_rd_en;
+    int samp_val_rd_idx;
+
+    task automatic check_cycle();
+        int chk_flat = lq_flat(chk_ptr);
+        int ci = idx_of(chk_flat);
+        bit mine_req = m_rp_req_valid && !hop_rd_valid;
+        int depth_chk = (chk_flat - head_flat + 2 * LQD) % (2 * LQD);
+        bit wrap_exp[NBK];
+        bit fill_wrap_exp;
+        bit rpl_wrap_exp;
+        int inv_bucket;
+
+        samp_mine_req   = mine_req;
+        samp_val_rd_en  = val_rd_en;
+        samp_val_rd_idx = int'(val_rd_idx);
+
+        // epochs and wrap pulses
+        inv_bucket      = bucket_of_line(s_ev_inv_line);
+        for (int b = 0; b < NBK; b++) begin
+            if (snoop_epochs[b*EW+:EW] !== m_snoop[b]) fail($sformatf("snoop epoch %0d", b));
+            wrap_exp[b] = s_ev_inv_valid && (inv_bucket == b) && (m_snoop[b] == {EW{1'b1}});
+            if (snoop_wrap[b] !== wrap_exp[b]) fail($sformatf("snoop wrap %0d", b));
+        end
+        fill_wrap_exp = s_ev_fill_valid && (m_fill == {EW{1'b1}});
+        rpl_wrap_exp  = mine_req && (m_rpl == {EW{1'b1}});
+        if (fill_epoch !== m_fill) fail("fill epoch");
+        if (rpl_epoch !== m_rpl) fail("replay epoch");
+        if (fill_wrap !== fill_wrap_exp) fail("fill wrap");
+        if (rpl_wrap !== rpl_wrap_exp) fail("replay wrap");
+        if (any_wrap !== ((|snoop_wrap) || fill_wrap_exp || rpl_wrap_exp)) fail("any wrap");
+
+        // pointer inside the queue
+        if (depth_chk > lq_count()) fail("check pointer outside the queue");
+
+        // replay port
+        if (hop_rd_valid) begin
+            if (hop_rd_ready !== 1'b1) fail("hop read not ready");
+            if (!m_rp_req_valid || m_rp_req_addr !== hop_rd_addr || m_rp_req_kind !== hop_rd_kind ||
+                m_rp_req_mshr_valid !== hop_rd_mshr_valid ||
+                (hop_rd_mshr_valid && m_rp_req_mshr !== hop_rd_mshr))
+                fail("head-op request not on the port");
+            if (sbr_valid) fail("merge search with a head-op request");
+        end
+        if (sbr_valid !== mine_req) fail("merge search without own request");
+        if (mine_req) begin
+            int id = e_id[ci];
+            bit hi;
+            if (m_rp_req_kind !== `NB_RKIND_REPLAY || m_rp_req_mshr_valid)
+                fail("replay request kind");
+            if (!e_valid[ci] || !e_done[ci] || e_nocheck[ci]) fail("replay of an entry not ready");
+            if (sq_head_flat != lq_sq_flat(e_sq_pos[ci])) fail("replay before older stores left");
+            if (tb_wait) fail("replay while waiting for the squash flush");
+            if (!replayed.exists(id) && !need_seen.exists(id))
+                fail("replay of a load that needs none");
+            hi = (m_rp_req_addr == {e_pa_hi[ci], 6'b0}) && e_split[ci] &&
+                 !(m_rp_req_addr == e_pa[ci]);
+            if (!hi && m_rp_req_addr !== e_pa[ci]) fail("replay address");
+            if (sbr_line !== m_rp_req_addr[47:6] || sbr_dw !== m_rp_req_addr[5:3])
+                fail("merge search line");
+            if (cnt_replay !== !replayed.exists(id)) fail("replay count pulse");
+            if (!replayed.exists(id)) n_replays++;
+            replayed[id] = 1'b1;
+            begin
+                resp_t r;
+                r.valid = 1'b1;
+                r.mine  = 1'b1;
+                r.hop   = 1'b0;
+                r.id    = id;
+                r.half  = hi;
+                r.mshr  = 4'($urandom);
+                if (chance(p_miss)) r.code = `NB_RESP_MISS;
+                else if (chance(p_retry)) r.code = `NB_RESP_RETRY;
+                else r.code = `NB_RESP_HIT;
+                r.data = l1d_window(m_rp_req_addr);
+                if (r.code == `NB_RESP_HIT) begin
+                    logic [63:0] raw = exp_raw.exists(id) ? exp_raw[id] : '0;
+                    int h;
+                    for (int k = 0; k < (1 << e_size[ci]); k++) begin
+                        int a = byte_addr(ci, k, h);
+                        if (h == int'(hi)) raw[k*8+:8] = seen_byte(a);
+                    end
+                    exp_raw[id] = raw;
+                end
+                resp_pipe[(cyc+2)%4] = r;
+            end
+            // store buffer bytes as seen in the request cycle
+            sb_next_valid = 1'b1;
+            for (int b = 0; b < 16; b++) begin
+                int a = int'(m_rp_req_addr[12:0]) & ~7;
+                if ((int'(m_rp_req_addr[5:3]) * 8 + b) < 64) begin
+                    sb_next_mask[b]      = sb_has[a+b];
+                    sb_next_data[b*8+:8] = sb_has[a+b] ? sb_byte[a+b] : 8'($urandom);
+                end else begin
+                    sb_next_mask[b]      = $urandom_range(1);
+                    sb_next_data[b*8+:8] = 8'($urandom);
+                end
+            end
+        end else begin
+            if (cnt_replay) fail("replay count without request");
+            sb_next_valid = 1'b0;
+        end
+        if (hop_rd_valid && m_rp_req_valid) begin
+            resp_t r;
+            r.valid              = 1'b1;
+            r.mine               = 1'b0;
+            r.hop                = 1'b1;
+            r.id                 = -1;
+            r.half               = 0;
+            r.code               = 2'($urandom_range(2));
+            r.mshr               = 4'($urandom);
+            r.data               = {$urandom, $urandom, $urandom, $urandom};
+            resp_pipe[(cyc+2)%4] = r;
+            n_hop++;
+        end
+
+        // responses of this cycle
+        begin
+            resp_t r = resp_pipe[cyc%4];
+            if (r.valid && r.hop) begin
+                if (hop_resp_valid !== 1'b1 || hop_resp_code !== r.code || hop_resp_mshr !== r.mshr ||
+                    hop_resp_data !== r.data)
+                    fail("head-op response");
+            end else if (hop_resp_valid) begin
+                fail("head-op response without request");
+            end
+            if (r.valid && r.mine && r.code == `NB_RESP_HIT && !removed.exists(r.id)) begin
+                bit [1:0] g = got_half.exists(r.id) ? got_half[r.id] : 2'b00;
+                g[r.half]      = 1'b1;
+                got_half[r.id] = g;
+                arrival[r.id]  = cyc;
+            end
+            if (r.valid && r.mine && r.code == `NB_RESP_MISS) begin
+                fill_due_cyc.push_back(cyc + 1 + $urandom_range(6));
+                fill_due_mshr.push_back(r.mshr);
+            end
+        end
+
+        // late result and squash
+        hop_late_at[cyc] = hop_late_valid;
+        if (m_squash_valid) begin
+            int id = e_id[ci];
+            logic [63:0] exp_val;
+            bit complete;
+            int blocked = 0;
+            n_squash++;
+            if (hop_late_valid) fail("squash while the late port is taken");
+            if (!m_late_valid || m_late_tag !== m_squash_tag) fail("squash without late result");
+            if (!e_valid[ci] || e_tag[ci] !== m_squash_tag)
+                fail("squash tag is not the checked entry");
+            complete = got_half.exists(id) && got_half[id][0] && (!e_split[ci] || got_half[id][1]);
+            if (!replayed.exists(id) || !complete) fail("squash before replay data");
+            exp_val = extend(exp_raw[id], e_size[ci], e_signed[ci]);
+            if (exp_val == e_value[ci]) fail("squash on a matching value");
+            if (m_late_data !== exp_val)
+                fail($sformatf("late data %h, expected %h", m_late_data, exp_val));
+            for (int c = arrival[id] + 1; c < cyc; c++) if (hop_late_at[c]) blocked++;
+            if (cyc - arrival[id] > 2 + blocked)
+                fail("squash later than two cycles after the data");
+            if (train_valid !== e_unres[ci]) fail("training pulse");
+            if (e_unres[ci] && (train_load_ssit !== e_ssit[ci] || train_store_ssit !== e_unres_ssit[ci]))
+                fail("training indexes");
+            if ((cnt_squash_unres + cnt_squash_epoch + cnt_squash_both + cnt_squash_other) != 1)
+                fail("squash cause count");
+            if ((cnt_squash_unres || cnt_squash_both) !== e_unres[ci])
+                fail("squash cause unresolved");
+            squash_cyc[id] = cyc;
+            if (rob_flush_on_squash) begin
+                sq_flush_pending = 1'b1;
+                sq_flush_at      = cyc + 1 + $urandom_range(3);
+                sq_flush_tag     = e_tag[ci] + 8'd1;
+                alloc_block      = 1'b1;
+            end
+        end else begin
+            if (train_valid) fail("training without squash");
+            if (cnt_squash_unres || cnt_squash_epoch || cnt_squash_both || cnt_squash_other)
+                fail("squash count without squash");
+            if (m_late_valid !== hop_late_valid) fail("late result without squash");
+            if (hop_late_valid && (m_late_tag !== hop_late_tag || m_late_data !== hop_late_data))
+                fail("head-op late result");
+        end
+
+        // a mismatch must be squashed in time
+        if (e_valid[ci] && replayed.exists(e_id[ci]) && !squash_cyc.exists(e_id[ci])) begin
+            int id = e_id[ci];
+            if (got_half.exists(id) && got_half[id][0] && (!e_split[ci] || got_half[id][1])) begin
+                logic [63:0] exp_val = extend(exp_raw[id], e_size[ci], e_signed[ci]);
+                int blocked = 0;
+                for (int c = arrival[id] + 1; c <= cyc; c++) if (hop_late_at[c]) blocked++;
+                if (exp_val != e_value[ci] && cyc - arrival[id] >= 2 + blocked && !m_squash_valid)
+                    fail("mismatch not squashed in time");
+            end
+        end
+
+        // passes decided in the previous cycle
+        begin
+            int adv = (chk_flat - prev_chk_flat + 2 * LQD) % (2 * LQD);
+            if (adv > 4) begin
+                if (!prev_flush) fail("check pointer moved back without a flush");
+            end else begin
+                if (prev_wait && adv != 0 && !prev_flush)
+                    fail("pass while waiting for the squash flush");
+                if (prev_squash && adv > 1) fail("younger entry passed with the squash");
+                for (int w = 0; w < adv; w++) begin
+                    int id = prev_ids[w];
+                    n_pass++;
+                    if (!prev_ok[w]) fail("passed an entry that was not done");
+                    if (!prev_nocheck[w] && !removed.exists(id)) begin
+                        if (prev_need[w] && !replayed.exists(id))
+                            fail($sformatf("load %0d passed unreplayed", id));
+                        if (replayed.exists(id)) begin
+                            if (!got_half.exists(id) || arrival[id] > cyc - 1)
+                                fail("passed before replay data");
+                        end
+                        if (squash_cyc.exists(id) && squash_cyc[id] != cyc - 1)
+                            fail("squashed load passed other than the cycle after the squash");
+                    end
+                    passed[id] = 1'b1;
+                end
+            end
+        end
+
+        // snapshot for the next pass check
+        prev_chk_flat = chk_flat;
+        prev_flush    = flush_valid;
+        prev_wait     = tb_wait;
+        prev_squash   = m_squash_valid;
+        for (int w = 0; w < 4; w++) begin
+            int i = idx_of(chk_flat + w);
+            bit in_queue = (depth_chk + w) < lq_count();
+            prev_ids[w]     = e_id[i];
+            prev_ok[w]      = in_queue && e_valid[i] && e_done[i];
+            prev_nocheck[w] = e_nocheck[i];
+            prev_need[w]    = model_need(i);
+        end
+        if (e_valid[ci] && e_done[ci] && depth_chk < lq_count() && model_need(ci))
+            need_seen[e_id[ci]] = 1'b1;
+
+        // the squash flush wait ends with the flush cycle
+        if (tb_wait && flush_valid) tb_wait = 1'b0;
+        if (m_squash_valid && !flush_valid) begin
+            tb_wait = (lq_count() > depth_chk + 1);
+        end
+    endtask
+
+    function automatic int lq_sq_flat(logic [SPW-1:0] ptr);
+        return ptr[SPW-1] ? int'(ptr[SIW-1:0]) + SQD : int'(ptr[SIW-1:0]);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Apply the cycle's state changes and drive the next cycle
+    // ------------------------------------------------------------------------
+    task automatic advance();
+        bit mine_req = samp_mine_req;
+        bit wrapped_now = 1'b0;
+        logic [3:0] inv_b = bucket_of_line(s_ev_inv_line);
+
+        // epochs
+        if (s_ev_inv_valid) begin
+            if (m_snoop[inv_b] == {EW{1'b1}}) wrapped_now = 1'b1;
+            m_snoop[inv_b] = m_snoop[inv_b] + 1'b1;
+        end
+        if (s_ev_fill_valid) begin
+            if (m_fill == {EW{1'b1}}) wrapped_now = 1'b1;
+            m_fill = m_fill + 1'b1;
+        end
+        if (mine_req) begin
+            if (m_rpl == {EW{1'b1}}) wrapped_now = 1'b1;
+            m_rpl = m_rpl + 1'b1;
+        end
+        if (wrapped_now)
+            for (int i = 0; i < LQD; i++) if (e_valid[i] && e_stamped[i]) e_wrapped[i] = 1'b1;
+
+        // premature value and merge data for the next cycle
+        val_next_valid = samp_val_rd_en;
+        val_next_data  = e_value[samp_val_rd_idx];
+
+        // flush
+        if (flush_valid) begin
+            int keep = 0;
+            int cnt = lq_count();
+            bit stop = 1'b0;
+            logic [7:0] fage = flush_tag - head_tag;
+            for (int k = 0; k < cnt; k++) begin
+                int i = idx_of(head_flat + k);
+                logic [7:0] eage = e_tag[i] - head_tag;
+                if (stop || eage >= fage) begin
+                    stop             = 1'b1;
+                    removed[e_id[i]] = 1'b1;
+                    e_valid[i]       = 1'b0;
+                end else begin
+                    keep++;
+                end
+            end
+            tail_flat = (head_flat + keep) % (2 * LQD);
+            next_tag  = flush_tag;
+            if (keep > 0)
+                sq_tail_flat = lq_sq_flat(e_sq_pos[idx_of(head_flat+keep-1)]) + $urandom_range(1);
+            else sq_tail_flat = sq_head_flat;
+            sq_tail_flat = sq_tail_flat % (2 * SQD);
+            if (((sq_tail_flat - sq_head_flat + 2 * SQD) % (2 * SQD)) > SQD)
+                sq_tail_flat = (sq_tail_flat + 2 * SQD - 1) % (2 * SQD);
+        end
+
+        cyc++;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Random activity of the next cycle
+    // ------------------------------------------------------------------------
+    task automatic drive();
+        int chk_flat = lq_flat(chk_ptr);
+        int depth_chk = (chk_flat - head_flat + 2 * LQD) % (2 * LQD);
+        bit flushed_last = flush_valid;
+
+        // L1D response
+        begin
+            resp_t r = resp_pipe[cyc%4];
+            m_rp_resp_valid            = r.valid;
+            m_rp_resp_code             = r.code;
+            m_rp_resp_mshr             = r.mshr;
+            m_rp_resp_data             = r.data;
+            resp_pipe[(cyc+3)%4].valid = 1'b0;
+        end
+        sbr_data    = sb_next_valid ? sb_next_data : 128'($urandom);
+        sbr_mask    = sb_next_valid ? sb_next_mask : 16'($urandom);
+        val_rd_data = val_next_valid ? val_next_data : 64'($urandom);
+
+        // commits before the check pointer, never in a flush cycle, and none
+        // between a squash and its flush so that the flush tag stays younger
+        // than the head tag
+        if (!flushed_last && !sq_flush_pending) begin
+            int n = 0;
+            while (n < depth_chk && n < 2 && chance(
+                p_commit
+            )) begin
+                e_valid[idx_of(head_flat)] = 1'b0;
+                head_flat                  = (head_flat + 1) % (2 * LQD);
+                n++;
+            end
+        end
+
+        // older stores leave the store queue
+        if (chance(p_sq_adv)) begin
+            int limit = (lq_count() != 0) ? lq_sq_flat(e_sq_pos[idx_of(head_flat)]) : sq_tail_flat;
+            if (sq_head_flat != limit && sq_count() != 0) begin
+                sq_head_flat = (sq_head_flat + 1) % (2 * SQD);
+                if (chance(p_sb_write)) begin
+                    int a = $urandom_range(LOAD_LINES * 64 - 8);
+                    for (int b = 0; b < $urandom_range(8, 1); b++) begin
+                        sb_has[a+b]  = 1'b1;
+                        sb_byte[a+b] = 8'($urandom);
+                    end
+                end
+            end
+        end
+        if (chance(p_sb_drain)) begin
+            int line = $urandom_range(LOAD_LINES - 1);
+            for (int b = 0; b < 64; b++) begin
+                if (sb_has[line*64+b]) mem[line*64+b] = sb_byte[line*64+b];
+                sb_has[line*64+b] = 1'b0;
+            end
+        end
+
+        // loads execute
+        for (int k = depth_chk; k < lq_count(); k++) begin
+            int i = idx_of(head_flat + k);
+            if (e_valid[i] && !e_done[i] && chance(p_done)) set_done(i, chance(p_corrupt));
+        end
+
+        // allocation, not in the cycle after a flush
+        if (!flushed_last && !alloc_block && lq_count() < LQD && chance(p_alloc)) begin
+            int i;
+            alloc($urandom_range(3), chance(p_split), chance(p_nocheck), chance(p_reord), chance(
+                  p_unres), $urandom_range(2), i);
+        end
+
+        // events
+        s_ev_inv_valid = chance(p_inv);
+        s_ev_inv_line  = {$urandom, $urandom};
+        if (s_ev_inv_valid && chance(p_inv_write)) begin
+            int line = int'(s_ev_inv_line[5:0]);
+            for (int b = 0; b < 8; b++) mem[line*64+$urandom_range(63)] = 8'($urandom);
+        end
+        s_ev_fill_valid = 1'b0;
+        s_ev_fill_mshr  = 4'($urandom);
+        if (!fill_hold && fill_due_cyc.size() != 0 && fill_due_cyc[0] <= cyc) begin
+            s_ev_fill_valid = 1'b1;
+            s_ev_fill_mshr  = fill_due_mshr[0];
+            void'(fill_due_cyc.pop_front());
+            void'(fill_due_mshr.pop_front());
+        end else if (chance(p_fill_spur)) begin
+            s_ev_fill_valid = 1'b1;
+        end
+
+        // head-op traffic
+        hop_rd_valid      = chance(p_hop_rd) && hop_rd_ready;
+        hop_rd_addr       = 48'(4096 + $urandom_range(4095));
+        hop_rd_kind       = 2'($urandom_range(2));
+        hop_rd_mshr_valid = $urandom_range(1);
+        hop_rd_mshr       = 4'($urandom);
+        hop_late_valid    = chance(p_hop_late);
+        hop_late_tag      = 8'($urandom);
+        hop_late_data     = {$urandom, $urandom};
+
+        // flushes: the squash flush of the ROB model, or a random one
+        flush_valid       = 1'b0;
+        flush_tag         = 8'($urandom);
+        if (sq_flush_pending && cyc >= sq_flush_at) begin
+            sq_flush_pending = 1'b0;
+            alloc_block      = 1'b0;
+            if (lq_count() != 0 && (flush_tag_age(sq_flush_tag) < flush_tag_age(next_tag))) begin
+                flush_valid = 1'b1;
+                flush_tag   = sq_flush_tag;
+            end else begin
+                tb_wait = 1'b0;
+            end
+        end else if (!sq_flush_pending && !tb_wait && lq_count() > 1 && chance(p_flush)) begin
+            int j = $urandom_range(lq_count(), 1);
+            // often aim at the load under check, to hit replays in flight
+            if (depth_chk > 0 && depth_chk < lq_count() && chance(50)) j = depth_chk;
+            flush_valid = 1'b1;
+            flush_tag   = (j == lq_count()) ? next_tag : e_tag[idx_of(head_flat+j)];
+        end
+        if (inj_flush) begin
+            flush_valid = 1'b1;
+            flush_tag   = inj_flush_tag;
+            inj_flush   = 1'b0;
+        end
+
+        if (chance(p_filter_change)) filter = 2'($urandom);
+    endtask
+
+    function automatic logic [7:0] flush_tag_age(logic [7:0] t);
+        return t - head_tag;
+    endfunction
+
+    bit engine_on;
+
+    initial begin
+        forever begin
+            @(posedge clk);
+            if (engine_on) begin
+                check_cycle();
+                #1;
+                advance();
+                drive();
+            end
+        end
+    end
+
+    // ========================================================================
+    // Test control
+    // ========================================================================
+    task automatic quiet();
+        p_alloc             = 0;
+        p_done              = 0;
+        p_commit            = 60;
+        p_inv               = 0;
+        p_inv_write         = 0;
+        p_fill_spur         = 0;
+        p_hop_rd            = 0;
+        p_hop_late          = 0;
+        p_miss              = 0;
+        p_retry             = 0;
+        p_flush             = 0;
+        p_sq_adv            = 100;
+        p_sb_write          = 0;
+        p_sb_drain          = 0;
+        p_corrupt           = 0;
+        p_reord             = 0;
+        p_unres             = 0;
+        p_split             = 0;
+        p_nocheck           = 0;
+        p_filter_change     = 0;
+        fill_hold           = 0;
+        rob_flush_on_squash = 1;
+    endtask
+
+    task automatic step(int n = 1);
+        repeat (n) begin
+            @(posedge clk);
+            #2;
+        end
+    endtask
+
+    task automatic wait_passed(int id, int limit = 200);
+        int n = 0;
+        while (!passed.exists(
+            id
+        ) && !removed.exists(
+            id
+        ) && n < limit) begin
+            step();
+            n++;
+        end
+        if (n >= limit) fail($sformatf("load %0d never passed", id));
+    endtask
+
+    task automatic wait_empty(int limit = 400);
+        int n = 0;
+        while ((lq_count() != 0 || sq_flush_pending || tb_wait) && n < limit) begin
+            step();
+            n++;
+        end
+        if (n >= limit) begin
+            int ci = idx_of(lq_flat(chk_ptr));
+            fail($sformatf(
+                 "queue did not drain: count %0d head %0d tail %0d chk %0d valid %0d done %0d sq_head %0d sq_pos %0d wait %0d pend %0d",
+                 lq_count(),
+                 head_flat,
+                 tail_flat,
+                 lq_flat(
+                     chk_ptr
+                 ),
+                 e_valid[ci],
+                 e_done[ci],
+                 sq_head_flat,
+                 lq_sq_flat(
+                     e_sq_pos[ci]
+                 ),
+                 tb_wait,
+                 sq_flush_pending
+                 ));
+        end
+    endtask
+
+    task automatic do_reset();
+        engine_on = 1'b0;
+        rst       = 1'b1;
+        filter    = `NB_FILTER_NUS_NRS;
+        for (int i = 0; i < LQD; i++) begin
+            e_valid[i]      = 0;
+            e_done[i]       = 0;
+            e_stamped[i]    = 0;
+            e_nocheck[i]    = 0;
+            e_reord[i]      = 0;
+            e_unres[i]      = 0;
+            e_wrapped[i]    = 0;
+            e_split[i]      = 0;
+            e_signed[i]     = 0;
+            e_size[i]       = 0;
+            e_snoop0[i]     = 0;
+            e_snoop1[i]     = 0;
+            e_bucket0[i]    = 0;
+            e_bucket1[i]    = 0;
+            e_fill[i]       = 0;
+            e_rpl[i]        = 0;
+            e_tag[i]        = 0;
+            e_pa[i]         = 0;
+            e_pa_hi[i]      = 0;
+            e_sq_pos[i]     = 0;
+            e_ssit[i]       = 0;
+            e_unres_ssit[i] = 0;
+            e_value[i]      = 0;
+            e_id[i]         = -1;
+        end
+        head_flat    = 0;
+        tail_flat    = 0;
+        sq_head_flat = 0;
+        sq_tail_flat = 0;
+        next_tag     = 8'($urandom);
+        next_id      = 0;
+        for (int b = 0; b < NBK; b++) m_snoop[b] = '0;
+        m_fill = '0;
+        m_rpl  = '0;
+        for (int a = 0; a < MEM_BYTES; a++) begin
+            mem[a]     = 8'($urandom);
+            sb_has[a]  = 1'b0;
+            sb_byte[a] = 8'h00;
+        end
+        for (int s = 0; s < 4; s++) resp_pipe[s].valid = 1'b0;
+        sb_next_valid  = 0;
+        val_next_valid = 0;
+        fill_due_cyc.delete();
+        fill_due_mshr.delete();
+        prev_flush        = 1;
+        prev_wait         = 0;
+        prev_squash       = 0;
+        prev_chk_flat     = 0;
+        tb_wait           = 0;
+        sq_flush_pending  = 0;
+        alloc_block       = 0;
+        inj_flush         = 0;
+        s_ev_inv_valid    = 0;
+        s_ev_inv_line     = '0;
+        s_ev_fill_valid   = 0;
+        s_ev_fill_mshr    = '0;
+        flush_valid       = 0;
+        flush_tag         = '0;
+        hop_rd_valid      = 0;
+        hop_rd_addr       = '0;
+        hop_rd_kind       = '0;
+        hop_rd_mshr_valid = 0;
+        hop_rd_mshr       = '0;
+        hop_late_valid    = 0;
+        hop_late_tag      = '0;
+        hop_late_data     = '0;
+        m_rp_resp_valid   = 0;
+        m_rp_resp_code    = '0;
+        m_rp_resp_mshr    = '0;
+        m_rp_resp_data    = '0;
+        sbr_data          = '0;
+        sbr_mask          = '0;
+        val_rd_data       = '0;
+        quiet();
+        repeat (3) @(posedge clk);
+        #1;
+        check_idle("during reset");
+        rst = 1'b0;
+        @(posedge clk);
+        #1;
+        cyc       = 0;
+        engine_on = 1'b1;
+        @(posedge clk);
+        #2;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Filter decision tables
+    // ------------------------------------------------------------------------
+    // Bit {reordered, unresolved, snoop changed, fill changed} of each table
+    // gives the replay decision of that row.
+    localparam logic [15:0] TABLE_ALL = 16'hffff;
+    localparam logic [15:0] TABLE_NO_REORD = 16'hfff0;
+    localparam logic [15:0] TABLE_NRS = 16'hfcf0;
+    localparam logic [15:0] TABLE_NRM = 16'hfaf0;
+
+    // Move the counters a load stamps away from their wrap, so that the one
+    // event of a table row cannot mark the load wrapped
+    task automatic clear_of_wrap(int i);
+        while (m_fill >= EW'((1 << EW) - 2)) begin
+            s_ev_fill_valid = 1'b1;
+            step();
+        end
+        while (m_snoop[e_bucket0[i]] >= EW'((1 << EW) - 2) ||
+               (e_split[i] && m_snoop[e_bucket1[i]] >= EW'((1 << EW) - 2))) begin
+            s_ev_inv_valid = 1'b1;
+            s_ev_inv_line  = (m_snoop[e_bucket0[i]] >= EW'((1 << EW) - 2)) ?
+                             {36'b0, 6'(e_pa[i][11:6])} : e_pa_hi[i];
+            step();
+        end
+    endtask
+
+    task automatic one_row(bit reord, bit unres, bit snoop, bit fill, bit wrap, bit split_hi,
+                           bit expect_replay, string name);
+        int i, id;
+        alloc(split_hi ? 3 : $urandom_range(3), split_hi, 0, reord, unres, 0, i);
+        id = e_id[i];
+        clear_of_wrap(i);
+        stamp(i);
+        step();
+        if (snoop) begin
+            s_ev_inv_valid = 1'b1;
+            s_ev_inv_line  = split_hi ? e_pa_hi[i] : {$urandom, 4'h0, 6'(e_pa[i][11:6])};
+        end
+        if (fill) begin
+            s_ev_fill_valid = 1'b1;
+            s_ev_fill_mshr  = 4'($urandom);
+        end
+        step();
+        if (wrap) e_wrapped[i] = 1'b1;
+        set_done(i, 0);
+        wait_passed(id);
+        if (replayed.exists(id) !== expect_replay)
+            fail($sformatf(
+                 "%s: filter %0d reord %0d unres %0d snoop %0d fill %0d wrap %0d replayed %0d",
+                 name,
+                 filter,
+                 reord,
+                 unres,
+                 snoop,
+                 fill,
+                 wrap,
+                 replayed.exists(
+                     id
+                 )
+                 ));
+    endtask
+
+    task automatic test_filter_tables();
+        logic [15:0] table_bits[4];
+        table_bits[`NB_FILTER_NUS_NRS]  = TABLE_NRS;
+        table_bits[`NB_FILTER_NUS_NRM]  = TABLE_NRM;
+        table_bits[`NB_FILTER_NO_REORD] = TABLE_NO_REORD;
+        table_bits[`NB_FILTER_ALL]      = TABLE_ALL;
+        quiet();
+        for (int f = 0; f < 4; f++) begin
+            filter = 2'(f);
+            for (int row = 0; row < 16; row++) begin
+                one_row(row[3], row[2], row[1], row[0], 0, 0, table_bits[f][row], "table");
+            end
+            // wrapped reads as changed, and as reordered
+            one_row(1, 0, 0, 0, 1, 0, 1'b1, "wrapped");
+            one_row(0, 0, 0, 0, 1, 0, 1'b1, "wrapped, in order");
+            // a split load sees an invalidation of its second line
+            one_row(1, 0, 1, 0, 0, 1, (f != `NB_FILTER_NUS_NRM), "second line");
+        end
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // A load that executed before an older load's replay counts as reordered
+    // ------------------------------------------------------------------------
+    task automatic test_older_replay(logic [1:0] f);
+        int a, b, c, ida, idb, idc, n;
+        quiet();
+        filter = f;
+        alloc(3, 0, 0, 0, 1, 0, a);
+        alloc(2, 0, 0, 0, 0, 0, b);
+        alloc(2, 0, 0, 0, 0, 0, c);
+        ida = e_id[a];
+        idb = e_id[b];
+        idc = e_id[c];
+        stamp(b);
+        set_done(b, 0);
+        s_ev_inv_valid = 1'b1;
+        s_ev_inv_line  = {36'b0, 6'(e_pa[b][11:6])};
+        step();
+        set_done(a, 0);
+        n = 0;
+        while (!replayed.exists(
+            idb
+        ) && n < 100) begin
+            step();
+            n++;
+        end
+        if (!replayed.exists(idb)) fail("load executed before an older replay was not replayed");
+        clear_of_wrap(c);
+        stamp(c);
+        s_ev_inv_valid = 1'b1;
+        s_ev_inv_line  = {36'b0, 6'(e_pa[c][11:6])};
+        step();
+        set_done(c, 0);
+        wait_passed(idc);
+        if (!replayed.exists(ida)) fail("unresolved load not replayed");
+        if (replayed.exists(idc)) fail("load executed after the older replays was replayed");
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Mismatch: late result and squash, pass the cycle after, training
+    // ------------------------------------------------------------------------
+    task automatic test_mismatch(bit with_hop_late);
+        int x, y, z, idx_, idy, idz;
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        alloc(3, 0, 0, 0, 1, 0, x);
+        alloc(2, 0, 0, 1, 0, 0, y);
+        alloc(0, 0, 0, 0, 0, 0, z);
+        idx_ = e_id[x];
+        idy  = e_id[y];
+        idz  = e_id[z];
+        set_done(y, 0);
+        set_done(z, 0);
+        set_done(x, 1);
+        p_hop_late = with_hop_late ? 70 : 0;
+        wait_passed(idx_);
+        p_hop_late = 0;
+        if (!squash_cyc.exists(idx_)) fail("mismatching load not squashed");
+        wait_empty();
+        if (!removed.exists(idy) || !removed.exists(idz)) fail("younger loads survived the squash");
+        if (passed.exists(idy) || passed.exists(idz)) fail("younger load passed before the flush");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Replay waits until older stores left the store queue
+    // ------------------------------------------------------------------------
+    task automatic test_sq_wait();
+        int x, idx_, hold;
+        quiet();
+        filter       = `NB_FILTER_ALL;
+        p_sq_adv     = 0;
+        sq_tail_flat = (sq_tail_flat + 3) % (2 * SQD);
+        alloc(2, 0, 0, 0, 0, 0, x);
+        idx_ = e_id[x];
+        set_done(x, 0);
+        hold = 0;
+        while (hold < 20) begin
+            step();
+            hold++;
+            if (replayed.exists(idx_)) fail("replay issued with older stores in the queue");
+        end
+        p_sq_adv = 100;
+        wait_passed(idx_);
+        if (!replayed.exists(idx_)) fail("load not replayed after the stores left");
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Flush of a load waiting for its replay fill
+    // ------------------------------------------------------------------------
+    task automatic test_flush_during_replay();
+        int w, x, y, idw, idx_, idy, n;
+        quiet();
+        filter   = `NB_FILTER_ALL;
+        p_commit = 0;
+        alloc(3, 0, 1, 0, 0, 0, w);
+        idw = e_id[w];
+        set_done(w, 0);
+        alloc(3, 1, 0, 0, 1, 0, x);
+        idx_ = e_id[x];
+        set_done(x, 1);
+        p_miss    = 100;
+        fill_hold = 1'b1;
+        n         = 0;
+        while (fill_due_cyc.size() == 0 && n < 50) begin
+            step();
+            n++;
+        end
+        if (fill_due_cyc.size() == 0) fail("no replay miss");
+        inj_flush     = 1'b1;
+        inj_flush_tag = e_tag[x];
+        step(2);
+        if (!removed.exists(idx_)) fail("flush did not remove the load");
+        p_miss    = 0;
+        fill_hold = 1'b0;
+        step(12);
+        if (squash_cyc.exists(idx_) || passed.exists(idx_))
+            fail("removed load was squashed or passed");
+        p_commit = 60;
+        alloc(1, 0, 0, 0, 1, 0, y);
+        idy = e_id[y];
+        set_done(y, 0);
+        wait_passed(idy);
+        if (!replayed.exists(idy)) fail("load after the flush not replayed");
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Head-op reads keep the port, head-op results keep the late port
+    // ------------------------------------------------------------------------
+    task automatic test_hop_priority();
+        int x, idx_, n;
+        quiet();
+        filter = `NB_FILTER_ALL;
+        alloc(3, 0, 0, 0, 0, 0, x);
+        idx_ = e_id[x];
+        set_done(x, 1);
+        p_hop_rd = 100;
+        step(15);
+        if (replayed.exists(idx_)) fail("replay issued while head-op reads were waiting");
+        p_hop_rd   = 0;
+        p_hop_late = 100;
+        n          = 0;
+        while (!got_half.exists(
+            idx_
+        ) && n < 40) begin
+            step();
+            n++;
+        end
+        step(8);
+        if (squash_cyc.exists(idx_)) fail("squash while head-op results held the late port");
+        p_hop_late = 0;
+        wait_passed(idx_);
+        if (!squash_cyc.exists(idx_)) fail("held mismatch never squashed");
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Narrow counters wrap, and a wrapped stamp reads as changed
+    // ------------------------------------------------------------------------
+    task automatic test_wrap();
+        int x, idx_, pulses;
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        alloc(2, 0, 0, 1, 0, 0, x);
+        idx_ = e_id[x];
+        stamp(x);
+        pulses = 0;
+        for (int k = 0; k < (1 << EW); k++) begin
+            s_ev_inv_valid  = 1'b1;
+            s_ev_inv_line   = {$urandom, 4'h0, 6'(e_pa[x][11:6])};
+            s_ev_fill_valid = 1'b1;
+            #1;
+            if (snoop_wrap[e_bucket0[x]]) pulses++;
+            step();
+        end
+        if (pulses != 1) fail("bucket wrap did not pulse once");
+        if (snoop_epochs[e_bucket0[x]*EW+:EW] !== e_snoop0[x])
+            fail("bucket did not return to the stamp");
+        if (!e_wrapped[x]) fail("model did not mark the wrap");
+        set_done(x, 0);
+        wait_passed(idx_);
+        if (!replayed.exists(idx_)) fail("load with a wrapped stamp not replayed");
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Reset in mid-traffic, then events and results in the first cycle after
+    // ------------------------------------------------------------------------
+    task automatic check_idle(string when);
+        if (hop_rd_ready !== 1'b0) fail({"head-op ready ", when});
+        if (m_rp_req_valid !== 1'b0 || sbr_valid !== 1'b0) fail({"replay request ", when});
+        if (m_squash_valid !== 1'b0 || train_valid !== 1'b0) fail({"squash ", when});
+        if (val_rd_en !== 1'b0 || cnt_replay !== 1'b0) fail({"replay start ", when});
+        if (hop_resp_valid !== 1'b0) fail({"head-op response ", when});
+        if (any_wrap !== 1'b0) fail({"wrap pulse ", when});
+    endtask
+
+    task automatic mid_reset();
+        int ci = idx_of(lq_flat(chk_ptr));
+        engine_on = 1'b0;
+        // leave a load ready to start a replay in the reset cycle
+        filter    = `NB_FILTER_ALL;
+        if (e_valid[ci] && !e_done[ci]) set_done(ci, 0);
+        if (!e_valid[ci] && lq_count() < LQD) begin
+            alloc(2, 0, 0, 0, 0, 0, ci);
+            set_done(ci, 0);
+            sq_head_flat = sq_tail_flat;
+        end
+        rst             = 1'b1;
+        hop_rd_valid    = 1'b1;
+        hop_late_valid  = 1'b1;
+        s_ev_inv_valid  = 1'b1;
+        s_ev_fill_valid = 1'b1;
+        #1;
+        check_idle("during reset");
+        if (m_late_valid !== 1'b0) fail("late result during reset");
+        @(posedge clk);
+        #1;
+        rst = 1'b0;
+        cyc++;
+
+        // model state after reset, memory and the L1D pipe are kept
+        for (int i = 0; i < LQD; i++) begin
+            if (e_valid[i]) removed[e_id[i]] = 1'b1;
+            e_valid[i]   = 0;
+            e_done[i]    = 0;
+            e_stamped[i] = 0;
+            e_id[i]      = -1;
+        end
+        head_flat    = 0;
+        tail_flat    = 0;
+        sq_head_flat = 0;
+        sq_tail_flat = 0;
+        for (int b = 0; b < NBK; b++) m_snoop[b] = '0;
+        m_fill = '0;
+        m_rpl  = '0;
+        for (int k = 0; k < 4; k++) begin
+            resp_pipe[k].mine = 1'b0;
+            resp_pipe[k].hop  = 1'b0;
+        end
+        sb_next_valid  = 0;
+        val_next_valid = 0;
+        fill_due_cyc.delete();
+        fill_due_mshr.delete();
+        prev_flush       = 1;
+        prev_wait        = 0;
+        prev_squash      = 0;
+        prev_chk_flat    = 0;
+        tb_wait          = 0;
+        sq_flush_pending = 0;
+        alloc_block      = 0;
+        inj_flush        = 0;
+
+        // first cycle after reset: a late response, events and a head-op result
+        begin
+            resp_t r = resp_pipe[cyc%4];
+            m_rp_resp_valid = r.valid;
+            m_rp_resp_code  = r.code;
+            m_rp_resp_mshr  = r.mshr;
+            m_rp_resp_data  = r.data;
+        end
+        s_ev_inv_valid  = 1'b1;
+        s_ev_inv_line   = {$urandom, $urandom};
+        s_ev_fill_valid = 1'b1;
+        hop_rd_valid    = 1'b0;
+        hop_late_valid  = 1'b1;
+        hop_late_tag    = 8'($urandom);
+        flush_valid     = 1'b0;
+        #1;
+        if (hop_rd_ready !== 1'b0) fail("head-op ready in the first cycle after reset");
+        if (chk_ptr !== '0) fail("check pointer after reset");
+        engine_on = 1'b1;
+        step();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Random traffic
+    // ------------------------------------------------------------------------
+    task automatic test_random(int cycles);
+        quiet();
+        p_alloc         = 60;
+        p_done          = 40;
+        p_commit        = 60;
+        p_inv           = 8;
+        p_inv_write     = 50;
+        p_fill_spur     = 5;
+        p_hop_rd        = 10;
+        p_hop_late      = 10;
+        p_miss          = 10;
+        p_retry         = 10;
+        p_flush         = 3;
+        p_sq_adv        = 60;
+        p_sb_write      = 50;
+        p_sb_drain      = 20;
+        p_corrupt       = 10;
+        p_reord         = 40;
+        p_unres         = 15;
+        p_split         = 15;
+        p_nocheck       = 10;
+        p_filter_change = 1;
+        step(cycles);
+        quiet();
+        p_done = 100;
+        wait_empty(2000);
+    endtask
+
+    initial begin
+        int seed_cycles;
+        errors    = 0;
+        n_replays = 0;
+        n_squash  = 0;
+        n_pass    = 0;
+        n_hop     = 0;
+        if (!$value$plusargs("cycles=%d", seed_cycles)) seed_cycles = 20000;
+        do_reset();
+        test_filter_tables();
+        test_older_replay(`NB_FILTER_NUS_NRS);
+        test_older_replay(`NB_FILTER_NO_REORD);
+        test_mismatch(0);
+        test_mismatch(1);
+        test_sq_wait();
+        test_flush_during_replay();
+        test_hop_priority();
+        test_wrap();
+        test_random(seed_cycles / 2);
+        p_alloc    = 60;
+        p_done     = 40;
+        p_hop_rd   = 20;
+        p_hop_late = 10;
+        p_miss     = 10;
+        p_retry    = 10;
+        p_corrupt  = 20;
+        p_unres    = 30;
+        step(200);
+        mid_reset();
+        test_random(seed_cycles / 2);
+        mid_reset();
+        test_random(seed_cycles / 10);
+        $display("replays %0d squashes %0d passes %0d head-op reads %0d", n_replays, n_squash,
+                 n_pass, n_hop);
+        if (errors != 0) $fatal(1, "FAIL tb_replay: %0d errors", errors);
+        $display("PASS tb_replay");
+        $finish;
+    end
+
+    initial begin
+        #50_000_000;
+        $fatal(1, "FAIL tb_replay: timeout");
+    end
+
+endmodule
