@@ -22,7 +22,7 @@ CYCLES     ?=
 # ----------------------------------------------------------------------------
 # Regression
 # ----------------------------------------------------------------------------
-UNIT_TESTS := queue_ctrl store_sets store_queue load_pipe load_queue replay store_buffer
+UNIT_TESTS := queue_ctrl store_sets regs store_queue load_pipe load_queue replay store_buffer
 
 TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               reset.rvwmo.5 reset.tso.6 faults.rvwmo.7 flush.rvwmo.8 flush.tso.9 \

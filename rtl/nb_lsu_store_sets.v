@@ -12,33 +12,437 @@ module nb_lsu_store_sets #(
     parameter SQ_IDX_W     = $clog2(SQ_DEPTH),
     parameter SQ_PTR_W     = SQ_IDX_W + 1
 ) (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire                          enable,
-    input  wire [31:0]                   clear_period,
+    input wire        clk,
+    input wire        rst,
+    input wire        enable,
+    input wire [31:0] clear_period,
 
     // allocation group
-    input  wire [3:0]                    alloc_ld,
-    input  wire [3:0]                    alloc_st,
-    input  wire [4*`NB_XLEN-1:0]         alloc_pc,
-    input  wire [4*LQ_IDX_W-1:0]         alloc_lq_idx,
-    input  wire [4*SQ_PTR_W-1:0]         alloc_sq_ptr,
-    output wire [4*`NB_SSIT_IDX_W-1:0]   alloc_ssit,
+    input  wire [                 3:0] alloc_ld,
+    input  wire [                 3:0] alloc_st,
+    // Only PC[11:1] index the table, so the upper PC bits are not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      4*`NB_XLEN-1:0] alloc_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [      4*LQ_IDX_W-1:0] alloc_lq_idx,
+    input  wire [      4*SQ_PTR_W-1:0] alloc_sq_ptr,
+    output wire [4*`NB_SSIT_IDX_W-1:0] alloc_ssit,
 
     // prediction, one cycle after allocation
-    output wire [3:0]                    pred_valid,
-    output wire [4*LQ_IDX_W-1:0]         pred_lq_idx,
-    output wire [4*SQ_PTR_W-1:0]         pred_sq_ptr,
+    output wire [           3:0] pred_valid,
+    output wire [4*LQ_IDX_W-1:0] pred_lq_idx,
+    output wire [4*SQ_PTR_W-1:0] pred_sq_ptr,
 
     // store resolve, flush and training
-    input  wire                          res_valid,
-    input  wire [SQ_PTR_W-1:0]           res_ptr,
-    input  wire                          flush_valid,
-    input  wire                          train_valid,
-    input  wire [`NB_SSIT_IDX_W-1:0]     train_load_ssit,
-    input  wire [`NB_SSIT_IDX_W-1:0]     train_store_ssit,
+    input wire                      res_valid,
+    input wire [      SQ_PTR_W-1:0] res_ptr,
+    input wire                      flush_valid,
+    input wire                      train_valid,
+    input wire [`NB_SSIT_IDX_W-1:0] train_load_ssit,
+    input wire [`NB_SSIT_IDX_W-1:0] train_store_ssit,
 
-    output wire                          cnt_conflict
+    output wire cnt_conflict
 );
+
+    // ========================================================================
+    // Sizes
+    // ========================================================================
+    localparam SLOTS = 4;
+    localparam BANKS = 4;
+    localparam BANK_W = 2;
+    localparam ROWS = SSIT_ENTRIES / BANKS;
+    localparam ROW_W = $clog2(ROWS);
+    localparam IDX_W = `NB_SSIT_IDX_W;
+    localparam ID_W = $clog2(LFST_ENTRIES);
+    localparam ENTRY_W = ID_W + 1;
+    localparam PC_W = `NB_XLEN;
+
+    localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
+
+    // training steps
+    localparam [2:0] TR_IDLE = 3'd0;
+    localparam [2:0] TR_READ_LD = 3'd1;
+    localparam [2:0] TR_READ_ST = 3'd2;
+    localparam [2:0] TR_WRITE_ST = 3'd3;
+    localparam [2:0] TR_WRITE_LD = 3'd4;
+
+    // ========================================================================
+    // SSIT index
+    // ========================================================================
+    // The bank is PC[2:1] folded with PC[4:3], so four consecutive memory ops
+    // of either instruction length land in four different banks.
+    function [BANK_W-1:0] pc_bank;
+        input [4:1] pc;
+        begin
+            pc_bank = pc[2:1] ^ pc[4:3];
+        end
+    endfunction
+
+    function [IDX_W-1:0] ssit_index;
+        input [BANK_W-1:0] bank;
+        input [ROW_W-1:0] row;
+        begin
+            ssit_index                       = {IDX_W{1'b0}};
+            ssit_index[ROW_W-1:0]            = row;
+            ssit_index[ROW_W+BANK_W-1:ROW_W] = bank;
+        end
+    endfunction
+
+    // ========================================================================
+    // Training and sweep control
+    // ========================================================================
+    reg  [        2:0] train_step_reg;
+    reg  [ BANK_W-1:0] train_ld_bank_reg;
+    reg  [  ROW_W-1:0] train_ld_row_reg;
+    reg  [ BANK_W-1:0] train_st_bank_reg;
+    reg  [  ROW_W-1:0] train_st_row_reg;
+    reg  [ENTRY_W-1:0] train_ld_entry_reg;
+    reg  [   ID_W-1:0] train_id_reg;
+    reg  [   ID_W-1:0] new_id_reg;
+
+    reg                sweep_active_reg;
+    reg  [  ROW_W-1:0] sweep_row_reg;
+    reg                init_done_reg;
+    reg  [       31:0] period_count_reg;
+
+    wire               train_read;
+    wire               train_write;
+    wire               train_on_load;
+    wire [ BANK_W-1:0] train_bank;
+    wire [  ROW_W-1:0] train_row;
+
+    assign train_read    = (train_step_reg == TR_READ_LD) || (train_step_reg == TR_READ_ST);
+    assign train_write   = (train_step_reg == TR_WRITE_ST) || (train_step_reg == TR_WRITE_LD);
+    assign train_on_load = (train_step_reg == TR_READ_LD) || (train_step_reg == TR_WRITE_LD);
+    assign train_bank    = train_on_load ? train_ld_bank_reg : train_st_bank_reg;
+    assign train_row     = train_on_load ? train_ld_row_reg : train_st_row_reg;
+
+    // ========================================================================
+    // Allocation: bank arbitration and SSIT read
+    // ========================================================================
+    wire [ SLOTS-1:0] access;
+    wire [ SLOTS-1:0] granted;
+    wire [BANK_W-1:0] slot_bank[0:SLOTS-1];
+    wire [ ROW_W-1:0] slot_row [0:SLOTS-1];
+
+    genvar slot;
+    genvar other;
+    generate
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_access
+            wire [ROW_W+2:1] pc = alloc_pc[slot*PC_W+1+:ROW_W+2];
+            wire [SLOTS-1:0] earlier_same_bank;
+
+            assign slot_bank[slot] = pc_bank(pc[4:1]);
+            assign slot_row[slot]  = pc[ROW_W+2:3];
+            assign access[slot]    = enable & (alloc_ld[slot] | alloc_st[slot]);
+
+            for (other = 0; other < SLOTS; other = other + 1) begin : g_earlier
+                if (other < slot) begin : g_cmp
+                    assign earlier_same_bank[other] = access[other] &&
+                                                      (slot_bank[other] == slot_bank[slot]);
+                end else begin : g_none
+                    assign earlier_same_bank[other] = 1'b0;
+                end
+            end
+
+            assign granted[slot] = access[slot] & ~(|earlier_same_bank) &
+                                   ~(train_read && (train_bank == slot_bank[slot]));
+
+            assign alloc_ssit[slot*IDX_W+:IDX_W] = ssit_index(slot_bank[slot], slot_row[slot]);
+        end
+    endgenerate
+
+    assign cnt_conflict = |(access & ~granted);
+
+    // ========================================================================
+    // SSIT banks
+    // ========================================================================
+    wire [ENTRY_W-1:0] bank_rd_data   [0:BANKS-1];
+    reg  [ENTRY_W-1:0] train_wr_entry;
+
+    genvar bank;
+    generate
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+            reg                   rd_en;
+            reg     [  ROW_W-1:0] rd_addr;
+            reg                   wr_en;
+            reg     [  ROW_W-1:0] wr_addr;
+            reg     [ENTRY_W-1:0] wr_data;
+            integer               k;
+
+            always @(*) begin
+                rd_en   = 1'b0;
+                rd_addr = train_row;
+                for (k = 0; k < SLOTS; k = k + 1) begin
+                    if (granted[k] && (slot_bank[k] == bank)) begin
+                        rd_en   = 1'b1;
+                        rd_addr = slot_row[k];
+                    end
+                end
+                if (train_read && (train_bank == bank)) begin
+                    rd_en   = 1'b1;
+                    rd_addr = train_row;
+                end
+            end
+
+            // a training write pauses the sweep in every bank
+            always @(*) begin
+                wr_en   = sweep_active_reg & ~train_write;
+                wr_addr = sweep_row_reg;
+                wr_data = {ENTRY_W{1'b0}};
+                if (train_write && (train_bank == bank)) begin
+                    wr_en   = 1'b1;
+                    wr_addr = train_row;
+                    wr_data = train_wr_entry;
+                end
+            end
+
+            nb_ram_1r1w #(
+                .DEPTH(ROWS),
+                .WIDTH(ENTRY_W)
+            ) u_ssit (
+                .clk    (clk),
+                .wr_en  (wr_en),
+                .wr_addr(wr_addr),
+                .wr_data(wr_data),
+                .rd_en  (rd_en),
+                .rd_addr(rd_addr),
+                .rd_data(bank_rd_data[bank])
+            );
+        end
+    endgenerate
+
+    // ========================================================================
+    // Lookup stage, one cycle after allocation
+    // ========================================================================
+    reg     [   SLOTS-1:0] look_ld_reg;
+    reg     [   SLOTS-1:0] look_st_reg;
+    reg     [  BANK_W-1:0] look_bank_reg  [0:SLOTS-1];
+    reg     [LQ_IDX_W-1:0] look_lq_idx_reg[0:SLOTS-1];
+    reg     [SQ_PTR_W-1:0] look_sq_ptr_reg[0:SLOTS-1];
+
+    integer                s;
+    always @(posedge clk) begin
+        if (rst) begin
+            look_ld_reg <= {SLOTS{1'b0}};
+            look_st_reg <= {SLOTS{1'b0}};
+        end else begin
+            look_ld_reg <= granted & alloc_ld;
+            look_st_reg <= granted & alloc_st;
+        end
+    end
+
+    always @(posedge clk) begin
+        for (s = 0; s < SLOTS; s = s + 1) begin
+            look_bank_reg[s]   <= slot_bank[s];
+            look_lq_idx_reg[s] <= alloc_lq_idx[s*LQ_IDX_W+:LQ_IDX_W];
+            look_sq_ptr_reg[s] <= alloc_sq_ptr[s*SQ_PTR_W+:SQ_PTR_W];
+        end
+    end
+
+    // ========================================================================
+    // LFST
+    // ========================================================================
+    wire [LFST_ENTRIES-1:0] lfst_valid;
+    wire [    SQ_PTR_W-1:0] lfst_ptr                                   [0:LFST_ENTRIES-1];
+
+    wire [     ENTRY_W-1:0] look_entry                                 [       0:SLOTS-1];
+    wire [       SLOTS-1:0] look_in_set;
+    wire [        ID_W-1:0] look_id                                    [       0:SLOTS-1];
+    wire [       SLOTS-1:0] look_st_in_set = look_st_reg & look_in_set;
+
+    generate
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_look
+            wire    [   SLOTS-1:0] bypass;
+            reg     [SQ_PTR_W-1:0] bypass_ptr;
+            integer                j;
+
+            assign look_entry[slot] = bank_rd_data[look_bank_reg[slot]];
+            assign look_id[slot] = look_entry[slot][ID_W-1:0];
+            assign look_in_set[slot] = (look_ld_reg[slot] | look_st_reg[slot]) &
+                                       look_entry[slot][ID_W] & init_done_reg;
+
+            // a store earlier in the same group wins over the table
+            for (other = 0; other < SLOTS; other = other + 1) begin : g_bypass
+                if (other < slot) begin : g_cmp
+                    assign bypass[other] = look_st_in_set[other] &&
+                                           (look_id[other] == look_id[slot]);
+                end else begin : g_none
+                    assign bypass[other] = 1'b0;
+                end
+            end
+
+            always @(*) begin
+                bypass_ptr = lfst_ptr[look_id[slot]];
+                for (j = 0; j < slot; j = j + 1) begin
+                    if (bypass[j]) begin
+                        bypass_ptr = look_sq_ptr_reg[j];
+                    end
+                end
+            end
+
+            assign pred_valid[slot] = look_ld_reg[slot] & look_in_set[slot] & ~flush_valid &
+                                      ((|bypass) | lfst_valid[look_id[slot]]);
+            assign pred_lq_idx[slot*LQ_IDX_W+:LQ_IDX_W] = look_lq_idx_reg[slot];
+            assign pred_sq_ptr[slot*SQ_PTR_W+:SQ_PTR_W] = bypass_ptr;
+        end
+    endgenerate
+
+    // youngest store of the group per entry, else a resolve clears it
+    genvar lfst;
+    generate
+        for (lfst = 0; lfst < LFST_ENTRIES; lfst = lfst + 1) begin : g_lfst
+            reg                    valid_reg;
+            reg     [SQ_PTR_W-1:0] ptr_reg;
+            reg                    store_hit;
+            reg     [SQ_PTR_W-1:0] store_ptr;
+            integer                k;
+
+            always @(*) begin
+                store_hit = 1'b0;
+                store_ptr = look_sq_ptr_reg[0];
+                for (k = 0; k < SLOTS; k = k + 1) begin
+                    if (look_st_in_set[k] && (look_id[k] == lfst)) begin
+                        store_hit = 1'b1;
+                        store_ptr = look_sq_ptr_reg[k];
+                    end
+                end
+            end
+
+            wire resolved = res_valid && (ptr_reg == res_ptr);
+
+            always @(posedge clk) begin
+                if (rst || flush_valid) begin
+                    valid_reg <= 1'b0;
+                end else if (store_hit) begin
+                    valid_reg <= 1'b1;
+                end else if (resolved) begin
+                    valid_reg <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (store_hit && !flush_valid) begin
+                    ptr_reg <= store_ptr;
+                end
+            end
+
+            assign lfst_valid[lfst] = valid_reg;
+            assign lfst_ptr[lfst]   = ptr_reg;
+        end
+    endgenerate
+
+    // ========================================================================
+    // Training
+    // ========================================================================
+    // Store-set assignment after Chrysos and Emer, "Memory Dependence
+    // Prediction using Store Sets", section 3: a new set when neither has
+    // one, the existing set when one has, and the smaller id when both have.
+    wire [ENTRY_W-1:0] train_st_entry = bank_rd_data[train_st_bank_reg];
+    wire               train_ld_has = train_ld_entry_reg[ID_W];
+    wire               train_st_has = train_st_entry[ID_W];
+    wire [   ID_W-1:0] train_ld_id = train_ld_entry_reg[ID_W-1:0];
+    wire [   ID_W-1:0] train_st_id = train_st_entry[ID_W-1:0];
+    reg  [   ID_W-1:0] train_id_next;
+    wire               train_new_set = ~train_ld_has & ~train_st_has;
+
+    always @(*) begin
+        if (train_ld_has && train_st_has) begin
+            train_id_next = (train_st_id < train_ld_id) ? train_st_id : train_ld_id;
+        end else if (train_ld_has) begin
+            train_id_next = train_ld_id;
+        end else if (train_st_has) begin
+            train_id_next = train_st_id;
+        end else begin
+            train_id_next = new_id_reg;
+        end
+
+        if (train_step_reg == TR_WRITE_ST) begin
+            train_wr_entry = {1'b1, train_id_next};
+        end else begin
+            train_wr_entry = {1'b1, train_id_reg};
+        end
+    end
+
+    // A request that arrives while one is in progress is dropped, because
+    // training only follows a squash and the table is a hint.
+    always @(posedge clk) begin
+        if (rst) begin
+            train_step_reg <= TR_IDLE;
+            new_id_reg     <= {ID_W{1'b0}};
+        end else begin
+            case (train_step_reg)
+                TR_IDLE: begin
+                    if (train_valid && enable && init_done_reg) begin
+                        train_step_reg <= TR_READ_LD;
+                    end
+                end
+                TR_READ_LD: begin
+                    train_step_reg <= TR_READ_ST;
+                end
+                TR_READ_ST: begin
+                    train_step_reg <= TR_WRITE_ST;
+                end
+                TR_WRITE_ST: begin
+                    train_step_reg <= TR_WRITE_LD;
+                    if (train_new_set) begin
+                        new_id_reg <= new_id_reg + 1'b1;
+                    end
+                end
+                default: begin
+                    train_step_reg <= TR_IDLE;
+                end
+            endcase
+        end
+    end
+
+    always @(posedge clk) begin
+        if (train_step_reg == TR_IDLE) begin
+            train_ld_bank_reg <= train_load_ssit[ROW_W+BANK_W-1:ROW_W];
+            train_ld_row_reg  <= train_load_ssit[ROW_W-1:0];
+            train_st_bank_reg <= train_store_ssit[ROW_W+BANK_W-1:ROW_W];
+            train_st_row_reg  <= train_store_ssit[ROW_W-1:0];
+        end
+        if (train_step_reg == TR_READ_ST) begin
+            train_ld_entry_reg <= bank_rd_data[train_ld_bank_reg];
+        end
+        if (train_step_reg == TR_WRITE_ST) begin
+            train_id_reg <= train_id_next;
+        end
+    end
+
+    // ========================================================================
+    // Periodic clear
+    // ========================================================================
+    // The first sweep runs out of reset, because the RAM contents are not
+    // reset, and no prediction or training is made until it finishes.
+    wire period_due = (clear_period != 32'd0) && (period_count_reg >= clear_period - 32'd1);
+    wire sweep_write = sweep_active_reg & ~train_write;
+    wire sweep_last = sweep_write && (sweep_row_reg == LAST_ROW);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            sweep_active_reg <= 1'b1;
+            sweep_row_reg    <= {ROW_W{1'b0}};
+            init_done_reg    <= 1'b0;
+            period_count_reg <= 32'd0;
+        end else begin
+            if (clear_period == 32'd0 || period_due) begin
+                period_count_reg <= 32'd0;
+            end else begin
+                period_count_reg <= period_count_reg + 32'd1;
+            end
+
+            if (sweep_last) begin
+                sweep_active_reg <= 1'b0;
+                sweep_row_reg    <= {ROW_W{1'b0}};
+                init_done_reg    <= 1'b1;
+            end else if (sweep_write) begin
+                sweep_row_reg <= sweep_row_reg + 1'b1;
+            end else if (period_due) begin
+                sweep_active_reg <= 1'b1;
+            end
+        end
+    end
 
 endmodule

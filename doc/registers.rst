@@ -1,0 +1,137 @@
+==========================================
+Naseberry-LSU Register Description
+==========================================
+
+1. Design
+=========
+
+The registers sit behind the APB slave port (``s_apb_*``), with 32-bit data and a
+12-bit byte address, on ``clk`` and ``rst``. Every register is 32 bits wide and
+word aligned. A transfer takes a setup cycle and one access cycle, because
+``pready`` is always high outside reset. Read data and the error response are
+captured in the setup cycle. ``pslverr`` is asserted in the access cycle of any
+transfer to an address that is not in the map below, including an address that
+is not word aligned. Writes to read-only registers are ignored without an error.
+Bits not listed read as zero and ignore writes. The C header
+``sw/include/nb_lsu_regs.h`` gives every offset and field.
+
+2. Register Map
+===============
+
+The registers are listed in the following table.
+
+.. table:: Registers
+
+   ======  ==============  ======  ==========  ============================================
+   Offset  Name            Access  Reset       Description
+   ======  ==============  ======  ==========  ============================================
+   0x000   ID              RO      0x4E420100  Block identifier
+   0x004   MODE            RW      0x00000000  Requested mode, mode in force, pending flag
+   0x008   FILTER          RW      0x00000000  Replay filter
+   0x00C   PRED_CTRL       RW      0x00000001  Dependence predictor enable
+   0x010   PRED_CLEAR      RW      0x00010000  Predictor clear period in cycles
+   0x014   CNT_CTRL        WO      0x00000000  Counter clear
+   0x100   CNT0 to CNT16   RO      0x00000000  Event counters, one word each (section 4)
+   ======  ==============  ======  ==========  ============================================
+
+3. Fields
+=========
+
+3.1 MODE
+--------
+
+The MODE register holds the requested mode and shows the mode in force. Its
+fields are listed in the following table.
+
+.. table:: MODE fields
+
+   =====  =======  ======  =====  ==========================================================
+   Bit    Name     Access  Reset  Description
+   =====  =======  ======  =====  ==========================================================
+   0      REQ      RW      0      Requested mode: 0 RVWMO, 1 TSO
+   1      ACTIVE   RO      0      Mode in force
+   2      PENDING  RO      0      A change is waiting for the queues to drain
+   =====  =======  ======  =====  ==========================================================
+
+A write whose REQ differs from the mode in force sets PENDING. While PENDING is
+set, both allocation free counts read zero, so the LQ, the SQ and the store
+buffer drain. In the first cycle in which all three are empty, ACTIVE takes the
+value of REQ and PENDING clears, so allocation resumes in the next cycle. A write
+of REQ equal to the mode in force clears PENDING and cancels a pending change.
+
+3.2 FILTER
+----------
+
+Bits 1:0 select the replay filter. A write takes effect in the next cycle,
+which is safe because every flag and stamp is recorded whatever the filter. The
+codes are listed in the following table.
+
+.. table:: FILTER codes
+
+   ====  ====================================================
+   Code  Filter
+   ====  ====================================================
+   0     No-unresolved-store with no-recent-snoop (reset)
+   1     No-unresolved-store with no-recent-miss
+   2     No-reorder
+   3     Replay-all
+   ====  ====================================================
+
+3.3 PRED_CTRL and PRED_CLEAR
+----------------------------
+
+PRED_CTRL bit 0 enables the store-set predictor. While it is clear, no load is
+predicted to wait and the predictor is not trained.
+
+PRED_CLEAR holds the clear period in cycles. At the end of each period a
+background sweep invalidates the SSIT, one row of each of the four banks per
+cycle, which takes 512 cycles. Predictions made during a sweep remain hints. A
+value of 0 stops the periodic clear. A sweep also runs after reset, because the
+table contents are not reset, and no prediction is made until it has finished.
+
+3.4 CNT_CTRL
+------------
+
+Writing 1 to bit 0 clears every event counter. A clear wins over an increment
+in the same cycle. The register reads as zero.
+
+4. Event Counters
+=================
+
+Each counter is a 32-bit read-only register that wraps, and it can advance by up
+to seven in one cycle. Reset and CNT_CTRL clear it. The counters are listed in
+the following table.
+
+.. table:: Event counters
+
+   ======  ================  ==================================================================
+   Offset  Name              Counts
+   ======  ================  ==================================================================
+   0x100   LD_COMMIT         Committed loads
+   0x104   REPLAY            Loads replayed
+   0x108   SQUASH_UNRES      Squashes of loads that bypassed an unresolved store
+   0x10C   SQUASH_EPOCH      Squashes of reordered loads whose stamp changed
+   0x110   SQUASH_BOTH       Squashes with both causes
+   0x114   FWD_SQ            Loads forwarded from the SQ
+   0x118   FWD_SB            Loads that took bytes from the store buffer
+   0x11C   STALL_LQ_FULL     Cycles with no free LQ entry
+   0x120   STALL_SQ_FULL     Cycles with no free SQ entry
+   0x124   STALL_SB_FULL     Cycles with the store buffer full
+   0x128   STALL_WAIT_ST     Cycles with a load parked on an older store
+   0x12C   STALL_PRED        Cycles with a load parked on a predicted store
+   0x130   STALL_L1_RETRY    Cycles with a load parked on an L1D retry
+   0x134   STALL_L1_MISS     Cycles with a load parked on an L1D miss
+   0x138   STALL_TLB_MISS    Cycles with a load parked on a DTLB miss
+   0x13C   PRED_CONFLICT     Allocation cycles in which an SSIT bank was asked twice
+   0x140   SQUASH_OTHER      Squashes with neither cause flagged
+   ======  ================  ==================================================================
+
+The LQ and SQ full counts leave out reset, the cycle after a flush and a pending
+mode change, in which the free counts read zero for other reasons.
+
+5. Reset
+========
+
+During reset ``pready`` is low and no transfer is accepted. Reset returns every
+register to the value in section 2. A transfer may start with its setup cycle in
+the first cycle after reset.

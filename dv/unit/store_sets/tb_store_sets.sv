@@ -1,0 +1,523 @@
+// ============================================================================
+// tb_store_sets.sv : store-set predictor against a reference model
+// ============================================================================
+`include "nb_lsu_defs.vh"
+
+module tb_store_sets;
+
+    parameter CYCLES = 20000;
+
+    localparam LQ_DEPTH = 96;
+    localparam SQ_DEPTH = 64;
+    localparam LQ_IDX_W = $clog2(LQ_DEPTH);
+    localparam SQ_IDX_W = $clog2(SQ_DEPTH);
+    localparam SQ_PTR_W = SQ_IDX_W + 1;
+    localparam IDX_W = `NB_SSIT_IDX_W;
+    localparam SSIT = 2048;
+    localparam LFST = 64;
+    localparam ROWS = SSIT / 4;
+    localparam INIT_WAIT = ROWS + 8;
+
+    // ========================================================================
+    // DUT
+    // ========================================================================
+    logic                  clk = 1'b0;
+    logic                  rst = 1'b1;
+    logic                  enable = 1'b1;
+    logic [          31:0] clear_period = 32'd0;
+    logic [           3:0] alloc_ld = '0;
+    logic [           3:0] alloc_st = '0;
+    logic [4*`NB_XLEN-1:0] alloc_pc = '0;
+    logic [4*LQ_IDX_W-1:0] alloc_lq_idx = '0;
+    logic [4*SQ_PTR_W-1:0] alloc_sq_ptr = '0;
+    wire  [   4*IDX_W-1:0] alloc_ssit;
+    wire  [           3:0] pred_valid;
+    wire  [4*LQ_IDX_W-1:0] pred_lq_idx;
+    wire  [4*SQ_PTR_W-1:0] pred_sq_ptr;
+    logic                  res_valid = 1'b0;
+    logic [  SQ_PTR_W-1:0] res_ptr = '0;
+    logic                  flush_valid = 1'b0;
+    logic                  train_valid = 1'b0;
+    logic [     IDX_W-1:0] train_load_ssit = '0;
+    logic [     IDX_W-1:0] train_store_ssit = '0;
+    wire                   cnt_conflict;
+
+    nb_lsu_store_sets #(
+        .LQ_DEPTH    (LQ_DEPTH),
+        .SQ_DEPTH    (SQ_DEPTH),
+        .SSIT_ENTRIES(SSIT),
+        .LFST_ENTRIES(LFST)
+    ) dut (
+        .clk             (clk),
+        .rst             (rst),
+        .enable          (enable),
+        .clear_period    (clear_period),
+        .alloc_ld        (alloc_ld),
+        .alloc_st        (alloc_st),
+        .alloc_pc        (alloc_pc),
+        .alloc_lq_idx    (alloc_lq_idx),
+        .alloc_sq_ptr    (alloc_sq_ptr),
+        .alloc_ssit      (alloc_ssit),
+        .pred_valid      (pred_valid),
+        .pred_lq_idx     (pred_lq_idx),
+        .pred_sq_ptr     (pred_sq_ptr),
+        .res_valid       (res_valid),
+        .res_ptr         (res_ptr),
+        .flush_valid     (flush_valid),
+        .train_valid     (train_valid),
+        .train_load_ssit (train_load_ssit),
+        .train_store_ssit(train_store_ssit),
+        .cnt_conflict    (cnt_conflict)
+    );
+
+    always #5 clk = ~clk;
+
+    // ========================================================================
+    // Reference model
+    // ========================================================================
+    // Table index: bank PC[2:1] xor PC[4:3], row PC[11:3], index {bank, row}.
+    // Training reads the load entry one cycle after the request and the
+    // store entry the cycle after, writes the store entry in the third cycle
+    // and the load entry in the fourth, and drops requests meanwhile.
+    bit                  ssit_valid         [SSIT];
+    logic [         5:0] ssit_id            [SSIT];
+    bit                  lfst_valid         [LFST];
+    logic [SQ_PTR_W-1:0] lfst_ptr           [LFST];
+
+    bit                  look_ld            [   4];
+    bit                  look_st            [   4];
+    bit                  look_set           [   4];
+    logic [         5:0] look_id            [   4];
+    logic [LQ_IDX_W-1:0] look_lq            [   4];
+    logic [SQ_PTR_W-1:0] look_sq            [   4];
+
+    int                  train_step;
+    logic [   IDX_W-1:0] train_ld_idx;
+    logic [   IDX_W-1:0] train_st_idx;
+    bit                  train_ld_has;
+    logic [         5:0] train_ld_id;
+    bit                  train_st_has;
+    logic [         5:0] train_st_id;
+    logic [         5:0] train_target;
+    logic [         5:0] new_id;
+
+    logic [SQ_PTR_W-1:0] next_sq_ptr;
+    logic [SQ_PTR_W-1:0] live_stores        [   $];
+
+    int                  expect_mask;
+    int                  errors;
+    int                  predictions;
+    int                  bypass_predictions;
+    int                  conflicts;
+    int                  trainings;
+
+    function automatic logic [63:0] pc_for(input int bank, input int row);
+        logic [8:0] row_bits = 9'(row);
+        logic [1:0] bank_bits = 2'(bank);
+        return 64'h8000_0000 | {52'd0, row_bits, 3'd0} | {61'd0, bank_bits ^ row_bits[1:0], 1'b0};
+    endfunction
+
+    function automatic logic [IDX_W-1:0] index_of(input logic [63:0] pc);
+        logic [1:0] bank = pc[2:1] ^ pc[4:3];
+        return {bank, pc[11:3]};
+    endfunction
+
+    task automatic fail(input string what);
+        errors++;
+        if (errors <= 20) $display("%0t ERROR %s", $time, what);
+    endtask
+
+    task automatic model_reset();
+        foreach (ssit_valid[i]) ssit_valid[i] = 0;
+        foreach (lfst_valid[i]) lfst_valid[i] = 0;
+        foreach (look_ld[i]) begin
+            look_ld[i] = 0;
+            look_st[i] = 0;
+        end
+        train_step  = 0;
+        new_id      = 0;
+        next_sq_ptr = 0;
+        live_stores.delete();
+    endtask
+
+    // One clock cycle: inputs are already driven. Checks the DUT outputs,
+    // then advances the model across the edge.
+    task automatic step();
+        bit                  granted      [   4];
+        bit                  access       [   4];
+        logic [   IDX_W-1:0] idx          [   4];
+        bit                  exp_conflict;
+        bit                  exp_valid;
+        logic [SQ_PTR_W-1:0] exp_ptr;
+        bit                  store_hit    [LFST];
+        logic [SQ_PTR_W-1:0] store_ptr    [LFST];
+        int                  train_bank;
+
+        #1;
+        train_bank = (train_step == 1) ? int'(train_ld_idx[10:9]) :
+                     (train_step == 2) ? int'(train_st_idx[10:9]) : -1;
+
+        // bank arbitration of this group
+        exp_conflict = 0;
+        for (int k = 0; k < 4; k++) begin
+            idx[k]     = index_of(alloc_pc[k*64+:64]);
+            access[k]  = enable && (alloc_ld[k] || alloc_st[k]);
+            granted[k] = access[k] && (int'(idx[k][10:9]) != train_bank);
+            for (int j = 0; j < k; j++)
+            if (access[j] && idx[j][10:9] == idx[k][10:9]) granted[k] = 0;
+            if (access[k] && !granted[k]) exp_conflict = 1;
+            if (alloc_ssit[k*IDX_W+:IDX_W] !== idx[k]) fail("alloc ssit index");
+        end
+        if (cnt_conflict !== exp_conflict) fail("conflict flag");
+        conflicts += exp_conflict;
+
+        // directed expectation, independent of the model
+        if (expect_mask >= 0 && pred_valid !== 4'(expect_mask))
+            fail($sformatf("directed prediction %b, expected %b", pred_valid, 4'(expect_mask)));
+        expect_mask = -1;
+
+        // predictions of the previous group
+        for (int k = 0; k < 4; k++) begin
+            exp_valid = 0;
+            exp_ptr   = 'x;
+            if (look_ld[k] && look_set[k] && !flush_valid) begin
+                if (lfst_valid[look_id[k]]) begin
+                    exp_valid = 1;
+                    exp_ptr   = lfst_ptr[look_id[k]];
+                end
+                for (int j = 0; j < k; j++) begin
+                    if (look_st[j] && look_set[j] && look_id[j] == look_id[k]) begin
+                        exp_valid = 1;
+                        exp_ptr   = look_sq[j];
+                        if (j == k - 1) bypass_predictions++;
+                    end
+                end
+            end
+            if (pred_valid[k] !== exp_valid)
+                fail($sformatf("pred valid slot %0d got %b exp %b", k, pred_valid[k], exp_valid));
+            if (exp_valid) begin
+                predictions++;
+                if (pred_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W] !== exp_ptr)
+                    fail($sformatf(
+                         "pred ptr slot %0d got %h exp %h",
+                         k,
+                         pred_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W],
+                         exp_ptr
+                         ));
+                if (pred_lq_idx[k*LQ_IDX_W+:LQ_IDX_W] !== look_lq[k]) fail("pred lq idx");
+            end
+        end
+
+        // LFST update from the previous group
+        foreach (store_hit[e]) store_hit[e] = 0;
+        for (int k = 0; k < 4; k++) begin
+            if (look_st[k] && look_set[k]) begin
+                store_hit[look_id[k]] = 1;
+                store_ptr[look_id[k]] = look_sq[k];
+            end
+        end
+
+        @(posedge clk);
+        #1;
+        if (rst) begin
+            model_reset();
+            return;
+        end
+
+        for (int e = 0; e < LFST; e++) begin
+            if (flush_valid) begin
+                lfst_valid[e] = 0;
+            end else if (store_hit[e]) begin
+                lfst_valid[e] = 1;
+                lfst_ptr[e]   = store_ptr[e];
+            end else if (res_valid && lfst_valid[e] && lfst_ptr[e] == res_ptr) begin
+                lfst_valid[e] = 0;
+            end
+        end
+
+        // table reads happen before this cycle's writes
+        for (int k = 0; k < 4; k++) begin
+            look_ld[k]  = granted[k] && alloc_ld[k];
+            look_st[k]  = granted[k] && alloc_st[k];
+            look_set[k] = ssit_valid[idx[k]];
+            look_id[k]  = ssit_id[idx[k]];
+            look_lq[k]  = alloc_lq_idx[k*LQ_IDX_W+:LQ_IDX_W];
+            look_sq[k]  = alloc_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W];
+        end
+
+        // training sequence
+        case (train_step)
+            0:
+            if (train_valid && enable) begin
+                train_ld_idx = train_load_ssit;
+                train_st_idx = train_store_ssit;
+                train_step   = 1;
+                trainings++;
+            end
+            1: begin
+                train_ld_has = ssit_valid[train_ld_idx];
+                train_ld_id  = ssit_id[train_ld_idx];
+                train_step   = 2;
+            end
+            2: begin
+                train_st_has = ssit_valid[train_st_idx];
+                train_st_id  = ssit_id[train_st_idx];
+                train_step   = 3;
+            end
+            3: begin
+                if (train_ld_has && train_st_has)
+                    train_target = (train_st_id < train_ld_id) ? train_st_id : train_ld_id;
+                else if (train_ld_has) train_target = train_ld_id;
+                else if (train_st_has) train_target = train_st_id;
+                else begin
+                    train_target = new_id;
+                    new_id++;
+                end
+                ssit_valid[train_st_idx] = 1;
+                ssit_id[train_st_idx]    = train_target;
+                train_step               = 4;
+            end
+            default: begin
+                ssit_valid[train_ld_idx] = 1;
+                ssit_id[train_ld_idx]    = train_target;
+                train_step               = 0;
+            end
+        endcase
+    endtask
+
+    // ========================================================================
+    // Stimulus
+    // ========================================================================
+    logic [63:0] load_pc [12];
+    logic [63:0] store_pc[12];
+
+    task automatic idle_inputs();
+        alloc_ld = '0;
+        alloc_st = '0;
+        alloc_pc = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        res_valid = 1'b0;
+        flush_valid = 1'b0;
+        train_valid = 1'b0;
+    endtask
+
+    task automatic drive_slot(input int slot, input bit is_store, input logic [63:0] pc);
+        alloc_pc[slot*64+:64]                 = pc;
+        alloc_lq_idx[slot*LQ_IDX_W+:LQ_IDX_W] = LQ_IDX_W'($urandom % LQ_DEPTH);
+        if (is_store) begin
+            alloc_st[slot]                        = 1'b1;
+            alloc_sq_ptr[slot*SQ_PTR_W+:SQ_PTR_W] = next_sq_ptr;
+            live_stores.push_back(next_sq_ptr);
+            if (live_stores.size() > 40) void'(live_stores.pop_front());
+            next_sq_ptr = next_sq_ptr + 1'b1;
+        end else begin
+            alloc_ld[slot]                        = 1'b1;
+            alloc_sq_ptr[slot*SQ_PTR_W+:SQ_PTR_W] = SQ_PTR_W'($urandom);
+        end
+    endtask
+
+    task automatic cycle(input bit train, input int ld, input int st);
+        #1;
+        if (train) begin
+            train_valid      = 1'b1;
+            train_load_ssit  = index_of(load_pc[ld]);
+            train_store_ssit = index_of(store_pc[st]);
+        end
+        step();
+        idle_inputs();
+    endtask
+
+    // train, then wait for the sequence to finish
+    task automatic train_pair(input int ld, input int st);
+        cycle(1, ld, st);
+        repeat (5) cycle(0, 0, 0);
+    endtask
+
+    task automatic group2(input bit st0, input int pc0, input bit st1, input int pc1);
+        #1;
+        drive_slot(0, st0, st0 ? store_pc[pc0] : load_pc[pc0]);
+        drive_slot(1, st1, st1 ? store_pc[pc1] : load_pc[pc1]);
+        step();
+        idle_inputs();
+    endtask
+
+    task automatic random_cycle();
+        int n;
+        #1;
+        n = $urandom % 5;
+        for (int slot = 0; slot < n; slot++) begin
+            bit is_store = $urandom % 2;
+            drive_slot(slot, is_store, is_store ? store_pc[$urandom%12] : load_pc[$urandom%12]);
+        end
+        if ($urandom % 40 == 0) flush_valid = 1'b1;
+        if (live_stores.size() > 0 && $urandom % 3 == 0) begin
+            res_valid = 1'b1;
+            res_ptr   = live_stores[$urandom%live_stores.size()];
+        end
+        if ($urandom % 6 == 0) begin
+            train_valid      = 1'b1;
+            train_load_ssit  = index_of(load_pc[$urandom%12]);
+            train_store_ssit = index_of(store_pc[$urandom%12]);
+        end
+        if ($urandom % 500 == 0) enable = ~enable;
+        step();
+        idle_inputs();
+    endtask
+
+    initial begin
+        int count_before;
+
+        errors             = 0;
+        predictions        = 0;
+        bypass_predictions = 0;
+        conflicts          = 0;
+        trainings          = 0;
+        model_reset();
+
+        expect_mask = -1;
+
+        // load i in bank i mod 4, store i in the next bank
+        for (int i = 0; i < 12; i++) begin
+            load_pc[i]  = pc_for(i % 4, 100 + i);
+            store_pc[i] = pc_for((i + 1) % 4, 300 + i);
+        end
+
+        // reset, then the first sweep clears the table
+        idle_inputs();
+        repeat (3) @(posedge clk);
+        #1;
+        rst = 1'b0;
+        for (int i = 0; i < INIT_WAIT; i++) begin
+            #1;
+            drive_slot(0, 0, load_pc[0]);
+            if (pred_valid !== 4'b0000) fail("prediction during the first sweep");
+            step();
+            idle_inputs();
+        end
+
+        // a store earlier in the group predicts the load
+        train_pair(0, 0);
+        group2(1, 0, 0, 0);
+        expect_mask = 4'b0010;
+        cycle(0, 0, 0);
+        #1;
+        res_valid = 1'b1;
+        res_ptr   = next_sq_ptr - 1'b1;
+        step();
+        idle_inputs();
+
+        // a store later in the group does not, once the entry resolved
+        group2(0, 0, 1, 0);
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+
+        // the table holds the store for a later group until it resolves
+        group2(0, 0, 0, 4);
+        expect_mask = 4'b0001;
+        #1;
+        res_valid = 1'b1;
+        res_ptr   = next_sq_ptr - 1'b1;
+        step();
+        idle_inputs();
+        group2(0, 0, 0, 4);
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+
+        // flush in the lookup cycle drops the group and clears the table
+        group2(1, 0, 0, 5);
+        #1;
+        flush_valid = 1'b1;
+        expect_mask = 4'b0000;
+        step();
+        idle_inputs();
+        group2(0, 0, 0, 4);
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+        group2(1, 0, 0, 0);
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        group2(0, 0, 0, 4);
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+
+        // merge two sets into the smaller id
+        train_pair(1, 1);
+        train_pair(2, 2);
+        train_pair(1, 2);
+        group2(1, 2, 0, 1);
+        expect_mask = 4'b0010;
+        cycle(0, 0, 0);
+        group2(1, 2, 0, 2);
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+
+        // a second access to one bank goes unpredicted
+        count_before = conflicts;
+        #1;
+        drive_slot(0, 0, pc_for(1, 7));
+        drive_slot(1, 1, store_pc[0]);
+        drive_slot(2, 0, load_pc[0]);
+        step();
+        idle_inputs();
+        if (conflicts == count_before) fail("bank conflict not flagged");
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+
+        // disabled predictor makes no prediction
+        enable = 1'b0;
+        group2(1, 0, 0, 0);
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+        enable = 1'b1;
+
+        // random traffic
+        for (int i = 0; i < CYCLES; i++) random_cycle();
+        enable = 1'b1;
+        repeat (6) cycle(0, 0, 0);
+
+        // the periodic sweep clears trained entries
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        train_pair(3, 3);
+        group2(1, 3, 0, 3);
+        expect_mask = 4'b0010;
+        cycle(0, 0, 0);
+        clear_period = 32'd600;
+        repeat (600 + ROWS + 10) cycle(0, 0, 0);
+        clear_period = 32'd0;
+        foreach (ssit_valid[i]) ssit_valid[i] = 0;
+        group2(1, 3, 0, 3);
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+
+        // reset in the middle of traffic, then allocation right after it
+        for (int i = 0; i < 20; i++) random_cycle();
+        #1;
+        rst = 1'b1;
+        step();
+        #1;
+        rst = 1'b0;
+        drive_slot(0, 1, store_pc[0]);
+        drive_slot(1, 0, load_pc[0]);
+        if (pred_valid !== 4'b0000) fail("prediction out of reset");
+        step();
+        idle_inputs();
+        cycle(0, 0, 0);
+
+        $display("predictions %0d bypass %0d conflicts %0d trainings %0d", predictions,
+                 bypass_predictions, conflicts, trainings);
+        if (errors != 0) $fatal(1, "FAIL tb_store_sets with %0d errors", errors);
+        if (predictions < 100 || bypass_predictions < 10 || trainings < 50)
+            $fatal(1, "FAIL tb_store_sets stimulus too thin");
+        $display("PASS tb_store_sets");
+        $finish;
+    end
+
+endmodule
