@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/nb_ram_1r1w.v
+rtl/nb_lsu_load_queue.v
+dv/sva/nb_lsu_load_queue_chk.sv
+dv/unit/load_queue/tb_load_queue_env.sv
+dv/unit/load_queue/tb_load_queue.sv
