@@ -174,7 +174,11 @@ its data (load-to-use of four cycles). The wakeup for that load is given in cycl
 the load's tag. A cancelled LOAD is written back later by the same pipe. An LR or
 an IO load is always cancelled and its value is returned on the late result port.
 A line-crossing load is given no early wakeup and is written back one cycle later
-than an aligned load. A faulting load is written back with ``m_ldN_wb_fault``
+than an aligned load. A load removed by a flush after its wakeup is still
+cancelled in its cycle 3, which is at most two cycles after the flush, so a woken
+consumer is always told. A flushed load is never written back. The ROB ignores a
+cancel whose tag belongs to no issued op, which covers a tag reallocated after the
+flush. A faulting load is written back with ``m_ldN_wb_fault``
 asserted, and the fault is also recorded in the oldest-fault register.
 
 2.4 Late Result
