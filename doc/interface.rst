@@ -173,7 +173,9 @@ its data (load-to-use of four cycles). The wakeup for that load is given in cycl
 1. When a woken load cannot complete, ``m_ldN_cancel`` is asserted in cycle 3 with
 the load's tag. A cancelled LOAD is written back later by the same pipe. An LR or
 an IO load is always cancelled and its value is returned on the late result port.
-A line-crossing load is given no early wakeup and is written back one cycle later
+Bytes found in the SB complete a load only together with an L1D hit, because an
+acknowledged SB entry may still hold bytes of a line invalidated since. Bytes
+forwarded from the SQ need no L1D hit. A line-crossing load is given no early wakeup and is written back one cycle later
 than an aligned load. A load removed by a flush after its wakeup is still
 cancelled in its cycle 3, which is at most two cycles after the flush, so a woken
 consumer is always told. A flushed load is never written back. The ROB ignores a
@@ -373,7 +375,9 @@ cycles later. Done means the write is performed. Miss means the line is not
 writable and an MSHR was allocated. Busy means no MSHR was free. Order means an
 earlier ordered write was refused. Ordered writes are performed in request order.
 After refusing one, the L1D refuses every later ordered write until the refused
-line is sent again. A write with unlock and an empty mask only releases the lock.
+line is sent again. The LSU never sends a line write while an older write to the
+same line is unanswered or refused, in either mode, so a resent line is always
+the oldest one for its address. A write with unlock and an empty mask only releases the lock.
 A locked line keeps write permission until its unlock, so the unlocking write is
 always done.
 
@@ -393,7 +397,11 @@ always done.
    =========================  =====  ====  =======================================
 
 The event port has no backpressure. One invalidation and one fill can be reported
-per cycle.
+per cycle. A fill is reported for every line that enters the L1D from outside and
+for every gain of write permission, including the permission granted to a locked
+read or to a line write that missed, because the no-recent-miss filter counts
+these as incoming edges. Granting write permission invalidates every other copy
+of the line.
 
 4.5 L1D Timing Rules
 --------------------

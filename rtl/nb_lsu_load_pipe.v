@@ -385,6 +385,7 @@ module nb_lsu_load_pipe #(
     // L2: translation, tag and kill, store queue and store buffer search
     // ========================================================================
     reg                 l2_vld_reg;
+    reg                 l2_req_reg;
     reg                 l2_live_reg;
     reg                 l2_wake_reg;
     reg  [LQ_IDX_W-1:0] l2_idx_reg;
@@ -414,10 +415,12 @@ module nb_lsu_load_pipe #(
     always @(posedge clk) begin
         if (rst) begin
             l2_vld_reg  <= 1'b0;
+            l2_req_reg  <= 1'b0;
             l2_live_reg <= 1'b0;
             l2_wake_reg <= 1'b0;
         end else begin
             l2_vld_reg  <= l1_keep;
+            l2_req_reg  <= l1_vld_reg;
             l2_live_reg <= l1_vld_reg & ~l1_kill;
             l2_wake_reg <= l1_vld_reg & l1_wake_reg;
         end
@@ -464,7 +467,8 @@ module nb_lsu_load_pipe #(
 
     // killed unless the data can be used, so LR and IO loads never read it
     assign m_l1_tag_ppn  = l2_pa[PA_W-1:PGOFF_W];
-    assign m_l1_tag_kill = l2_vld_reg & ~l2_access;
+    // an op flushed in L1 sent its request too, so it must be killed here
+    assign m_l1_tag_kill = l2_req_reg & ~l2_access;
 
     // searches for this half
     assign srch_valid    = ~rst & l2_vld_reg & l2_live_reg & m_tlb_resp_hit;
@@ -619,7 +623,9 @@ module nb_lsu_load_pipe #(
 
     assign l3_l1_hit     = m_l1_resp_valid & (m_l1_resp_code == `NB_RESP_HIT);
     assign l3_l1_miss    = m_l1_resp_valid & (m_l1_resp_code == `NB_RESP_MISS);
-    assign l3_need_l1    = ~srch_fwd & (|(l3_win_mask_reg & ~sbs_mask));
+    // Store buffer bytes complete a load only with an L1D hit, because an
+    // acknowledged entry may still hold bytes of a line invalidated since.
+    assign l3_need_l1    = ~srch_fwd;
     assign half_l1_miss  = l3_need_l1 & l3_l1_miss;
     assign half_l1_retry = l3_need_l1 & ~l3_l1_hit & ~l3_l1_miss;
     assign half_sb       = ~srch_fwd & (|(l3_win_mask_reg & sbs_mask));

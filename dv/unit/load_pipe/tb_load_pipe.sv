@@ -496,9 +496,10 @@ module tb_load_pipe;
                         half_sb[h] = 1;
                     end else begin
                         bytes[k+i] = mem_byte(pa);
-                        need       = 1;
                     end
                 end
+                // every half not forwarded from the store queue needs an L1D hit
+                need = !half_fwd[h];
                 if (need) begin
                     if (l1_miss.exists(half_pa[h][47:6])) begin
                         half_l1_miss[h] = 1;
@@ -963,7 +964,8 @@ module tb_load_pipe;
             else if (x.split && x.t0 + 3 == cyc) half = 1;
             if (half >= 0) begin
                 half_va = half ? x.va_hi : x.va;
-                present = !(x.flushed && x.flush_at == x.t0) && !(x.flushed && x.flush_at < cyc && !x.wake);
+                // a request went out in L1 unless the op was flushed before that cycle
+                present = !(x.flushed && x.flush_at < cyc - 1);
                 exp_kill = present && ((x.flushed && x.flush_at <= cyc) || !m_tlb_resp_hit ||
                                        m_tlb_resp_fault != `NB_TLB_OK || m_tlb_resp_io ||
                                        noncanon(half_va) || x.op == `NB_OP_LR);
@@ -1350,13 +1352,13 @@ module tb_load_pipe;
         load(PAGE_B + 64'h405, 0, 1, `NB_OP_LOAD, 40);
         add_sb(map_pa(PAGE_B + 64'h47c), 4);
         load(PAGE_B + 64'h47c, 2, 0, `NB_OP_LOAD, 40);
-        // bytes wholly from the SQ or SB need no L1D hit
+        // bytes wholly from the SQ need no L1D hit, bytes from the SB still do
         l1_miss[line_of(PAGE_B+64'h200)]  = 5;
         l1_retry[line_of(PAGE_B+64'h440)] = 1;
         drain();
         report("forward");
         expect_stat("forward: SQ forwarding", st_fwd_sq, 4);
-        expect_stat("forward: SB bytes", st_fwd_sb, 4);
+        expect_stat("forward: SB bytes", st_fwd_sb, 3);
         expect_stat("forward: store waits", st_park[`NB_WAKE_STORE], 3);
     endtask
 
