@@ -6,6 +6,7 @@ include tools/tools.mk
 BUILD      ?= build
 RTL_F      := rtl/nb_lsu.f
 TB_F       := dv/tb/tb.f
+SVA_FILES  := $(sort $(wildcard dv/sva/*.sv))
 KNOWN      := doc/known_issues.rst
 JOBS       ?= $(shell nproc)
 
@@ -28,9 +29,13 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               reset.rvwmo.5 reset.tso.6 faults.rvwmo.7 flush.rvwmo.8 flush.tso.9 \
               alloc_after_flush.rvwmo.10 random_state.rvwmo.11
 
+# Top-level tests also run in Verilator, which later measures coverage
+VL_TESTS   := random.rvwmo.21 random.tso.22
+
 UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
 TOP_IDS    := $(addprefix top.,$(TOP_TESTS))
-ALL_IDS    := $(UNIT_IDS) $(TOP_IDS)
+VL_IDS     := $(addprefix vl.,$(VL_TESTS))
+ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS)
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
 .PHONY: all lint test regress single elab model clean tool-versions
@@ -67,7 +72,7 @@ endif
 
 single:
 	@mkdir -p $(BUILD)/single
-	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),+TEST=$(or $(TEST),random) +MODE=$(or $(MODE),rvwmo) \
+	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) +TEST=$(or $(TEST),random) +MODE=$(or $(MODE),rvwmo) \
 	  $(if $(LITMUS),+LITMUS=$(LITMUS)) $(if $(PROG),+PROG=$(PROG)) $(if $(CYCLES),+CYCLES=$(CYCLES)))
 
 regress:
@@ -104,8 +109,25 @@ top_args = $(if $(filter random_state,$(call top_name,$(1))),+TEST=random $(call
 
 $(BUILD)/test/top.%.result:
 	@mkdir -p $(BUILD)/test
-	@rc=0; $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$*),$(call top_args,$*)) > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
+	@rc=0; $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$*),$(SVA_FILES) $(call top_args,$*)) > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/top.$*,top.$*)
+
+# ----------------------------------------------------------------------------
+# Top-level testbench in Verilator
+# ----------------------------------------------------------------------------
+VL_DIR := $(BUILD)/verilator
+
+$(VL_DIR)/Vtb:
+	@mkdir -p $(VL_DIR)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -CFLAGS -O1 \
+	  --top-module tb -Mdir $(VL_DIR) -f $(TB_F) $(SVA_FILES) -o Vtb > $(VL_DIR)/build.log 2>&1 \
+	  || { tail -40 $(VL_DIR)/build.log; exit 1; }
+
+$(BUILD)/test/vl.%.result: $(VL_DIR)/Vtb
+	@mkdir -p $(BUILD)/test
+	@rc=0; $(VL_DIR)/Vtb +TEST=$(call top_name,$*) +MODE=$(call top_mode,$*) +verilator+seed+$(call top_seed,$*) \
+	   > $(BUILD)/test/vl.$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/vl.$*,vl.$*)
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
@@ -117,7 +139,7 @@ model:
 	@for m in $(MODELS); do \
 	  n=$$(basename $$m .m); \
 	  echo "model $$n"; \
-	  rumur --output $(BUILD)/model/$$n.c $$m || exit 1; \
+	  rumur --pack-state off --output $(BUILD)/model/$$n.c $$m || exit 1; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
 	  timeout 300 $(BUILD)/model/$$n || exit 1; \
 	done

@@ -7,6 +7,7 @@ rtl/nb_lsu_load_pipe.v
 rtl/nb_lsu_load_queue.v
 rtl/nb_lsu_store_queue.v
 rtl/nb_lsu_replay.v
+rtl/nb_lsu_head_ops.v
 rtl/nb_lsu_store_buffer.v
 rtl/nb_lsu_regs.v
 rtl/nb_lsu.v

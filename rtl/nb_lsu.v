@@ -476,7 +476,6 @@ module nb_lsu #(
     // ========================================================================
     wire [3:0] alloc_ld;
     wire [3:0] alloc_st;
-    wire [4*SQ_PTR_W-1:0] ss_sq_ptr;
 
     genvar slot;
     generate
