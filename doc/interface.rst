@@ -284,10 +284,10 @@ backpressure.
    ``m_tlb_walk_done``      in     1     A page walk finished (shared)
    =======================  =====  ====  =========================================
 
-A response with hit low and no fault is a miss. The access is parked and tried
-again after the next ``m_tlb_walk_done`` pulse. The DTLB must report walk-done
-strictly after every miss response that the walk answers. A fault is reported
-with hit high or low. A non-canonical address (bits 63 to 47 not all equal)
+A response with hit low is a miss, whatever its fault field holds. The access is
+parked and tried again after the next ``m_tlb_walk_done`` pulse. The DTLB must
+report walk-done strictly after every miss response that the walk answers. A fault
+is reported with hit high, and the physical address is then ignored. A non-canonical address (bits 63 to 47 not all equal)
 raises a page fault without regard to the DTLB response.
 
 4. L1D Ports

@@ -35,19 +35,22 @@ module nb_lsu_agu (
     localparam OFF_W = `NB_LINE_OFF_W;
     localparam LINE_BYTES = `NB_LINE_BYTES;
     localparam CANON_MSB = 47;
+    localparam LINE_NUM_W = `NB_VA_W - OFF_W;
 
     // ========================================================================
     // Address
     // ========================================================================
-    wire [         OFF_W-1:0] line_off;
-    wire [           OFF_W:0] last_byte;
-    wire [               7:0] size_bytes;
-    wire [               2:0] align_bits;
-    wire [  2*LINE_BYTES-1:0] span_mask;
-    wire [`NB_VA_W-OFF_W-1:0] next_line;
+    wire [       OFF_W-1:0] line_off;
+    wire [         OFF_W:0] last_byte;
+    wire [             7:0] size_bytes;
+    wire [             2:0] align_bits;
+    wire [2*LINE_BYTES-1:0] span_mask;
+    wire [         OFF_W:0] low_sum;
+    wire [  LINE_NUM_W-1:0] next_line;
 
     assign va         = base + offset;
-    assign line_off   = va[OFF_W-1:0];
+    assign low_sum    = {1'b0, base[OFF_W-1:0]} + {1'b0, offset[OFF_W-1:0]};
+    assign line_off   = low_sum[OFF_W-1:0];
 
     // access bytes as a thermometer, and the size minus one
     assign size_bytes = (size == `NB_SZ_BYTE) ? 8'h01 :
@@ -64,12 +67,15 @@ module nb_lsu_agu (
     assign mask_lo    = span_mask[LINE_BYTES-1:0];
     assign mask_hi    = span_mask[2*LINE_BYTES-1:LINE_BYTES];
 
-    // first byte of the next line
-    assign next_line  = va[`NB_VA_W-1:OFF_W] + 1'b1;
+    // The next line is a separate add with the offset carry and one more,
+    // so it does not wait for the full sum to be incremented.
+    assign next_line  = base[`NB_VA_W-1:OFF_W] + offset[`NB_VA_W-1:OFF_W] +
+                        {{(LINE_NUM_W - 1) {1'b0}}, low_sum[OFF_W]} +
+                        {{(LINE_NUM_W - 1) {1'b0}}, 1'b1};
     assign va_hi      = {next_line, {OFF_W{1'b0}}};
 
     // checks
-    assign misaligned = atomic & (|(va[2:0] & align_bits));
+    assign misaligned = atomic & (|(low_sum[2:0] & align_bits));
     assign noncanon   = ~((&va[`NB_VA_W-1:CANON_MSB]) | ~(|va[`NB_VA_W-1:CANON_MSB]));
 
     // ========================================================================
