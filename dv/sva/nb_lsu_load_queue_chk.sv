@@ -106,7 +106,8 @@ module nb_lsu_load_queue_chk #(
     logic                sq_step_ok;
 
     always_ff @(posedge clk) begin
-        sq_head_last <= sq_head_ptr;
+        if (rst) sq_head_last <= '0;
+        else sq_head_last <= sq_head_ptr;
     end
 
     assign sq_step_ok = (sq_head_ptr == sq_head_last) ||
