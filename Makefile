@@ -35,7 +35,7 @@ VL_TESTS   := random.rvwmo.21 random.tso.22
 UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
 TOP_IDS    := $(addprefix top.,$(TOP_TESTS))
 VL_IDS     := $(addprefix vl.,$(VL_TESTS))
-ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS)
+ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
 .PHONY: all lint test regress single elab model clean tool-versions
@@ -100,6 +100,12 @@ $(BUILD)/test/unit.%.result:
 	@mkdir -p $(BUILD)/test
 	@rc=0; $(call SIM_RUN,dv/unit/$*/$*.f,tb_$*,1,) > $(BUILD)/test/unit.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/unit.$*,unit.$*)
+
+# Consistency checker self-test on hand-built histories
+$(BUILD)/test/selftest.graph.result:
+	@mkdir -p $(BUILD)/test
+	@rc=0; $(call SIM_RUN,dv/tb/graph/graph.f,tb_graph,1,) > $(BUILD)/test/selftest.graph.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/selftest.graph,selftest.graph)
 
 top_name = $(word 1,$(subst ., ,$(1)))
 top_mode = $(word 2,$(subst ., ,$(1)))
