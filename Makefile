@@ -38,7 +38,7 @@ VL_IDS     := $(addprefix vl.,$(VL_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
-.PHONY: all lint test regress single elab model clean tool-versions
+.PHONY: all lint test regress single progs elab model clean tool-versions
 
 all: lint elab test
 
@@ -70,10 +70,19 @@ else
 test: regress
 endif
 
+PROG_DIR   := $(BUILD)/prog
+PROG_TRACE  = $(PROG_DIR)/$(basename $(notdir $(PROG))).trace
+
 single:
 	@mkdir -p $(BUILD)/single
-	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) +TEST=$(or $(TEST),random) +MODE=$(or $(MODE),rvwmo) \
-	  $(if $(LITMUS),+LITMUS=$(LITMUS)) $(if $(PROG),+PROG=$(PROG)) $(if $(CYCLES),+CYCLES=$(CYCLES)))
+	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG))
+	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) +TEST=$(or $(TEST),$(if $(PROG),prog,random)) \
+	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
+	  $(if $(CYCLES),+CYCLES=$(CYCLES)))
+
+# Build every test program and check its trace against itself
+progs:
+	python3 dv/tests/trace.py --check --out $(PROG_DIR) $(sort $(wildcard dv/tests/cases/*.S))
 
 regress:
 	@rm -rf $(BUILD)/test
