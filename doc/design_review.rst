@@ -1,0 +1,174 @@
+==============
+Design Review
+==============
+
+1. Method
+=========
+
+The plan was reviewed before design work by reviewers who had no part in it and
+were given only the requirements and the plan. They worked concrete cases through
+it and reported faults they could show. A second review of the plan added six
+cases, and the two protocol models (``make model``) found four more. Each finding
+names the failing case, its severity, the fix and the test or run that covers it.
+Tests are named as the regression names them (``make test``). Where the covering
+test is not yet written, the finding says so, and the gap is also listed in the
+known issues.
+
+2. Findings
+===========
+
+The findings of the first review are listed below.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - TSO ordered writes: a missing head entry refuses the resident entry behind it for order, and the resident entry waits for a fill that never comes. The same happens with no MSHR free.
+     - Hang
+     - Refusals carry a cause. A miss is retried after its MSHR's fill, busy after any fill or a fixed count, and order-refused entries are resent in age order behind the oldest refused one.
+     - ``top.dr01_sb_refusal.tso``, ``unit.store_buffer`` (DR-01 and MSHR cases), model ``lsu_pipe``
+   * - DR-02
+     - A wake event (walk-done, a store leaving the SQ, a predicted store resolving) arrives while the load is still in the pipe, and the load parks after it and never wakes.
+     - Hang
+     - Walk-done follows the misses it answers. At L3 the pipe checks the wake condition against the current state, and the LQ applies the events of the park cycle to the entry it writes.
+     - ``top.dr02_wake_race.rvwmo``, ``unit.load_queue``, model ``lsu_pipe``
+   * - DR-03
+     - RVWMO ``sd A; fence.tso; sd F``: the barrier reaches the SB ahead of A, so F can drain first.
+     - Ordering violation
+     - FENCE.TSO takes an SQ entry and becomes the SB barrier when the SQ moves it there, in order with the stores.
+     - ``unit.store_buffer`` (barrier case), model ``lsu_replay``. The two-hart test is not yet written.
+   * - DR-04
+     - A mismatching load and a younger store of its stale value are both counted commit-ready before the squash.
+     - Data corruption
+     - The load is commit-ready only from the cycle after its squash, and the ROB acts on a squash before any commit.
+     - ``top.dr04_squash_commit.rvwmo``, ``unit.replay``, port checker
+   * - DR-05
+     - TSO MP: the invalidation of B is reported after the fill of A, so the ordering check sees B's bucket unchanged.
+     - Ordering violation
+     - L1D rule: an invalidation is reported in the cycle it takes effect, ahead of later fills, responses and acknowledges.
+     - Testbench L1D model assertion. The two-hart MP litmus run is not yet written.
+   * - DR-06
+     - An SC after the LR lock timed out, before the remote store's invalidation arrives, succeeds and loses the remote update.
+     - Data corruption
+     - The reservation is cleared in the cycle the timeout unlock is sent.
+     - ``unit.store_buffer`` (head case), model ``lsu_pipe``. The two-hart test is not yet written.
+   * - DR-07
+     - A store that misses the DTLB never resolves. A split store is resolved after its first half, and a younger load to the second line commits stale bytes.
+     - Hang, data corruption
+     - A store that misses parks in its SQ entry and is re-issued after walk-done. An entry is resolved only when every half has translated.
+     - ``top.dr07_store_tlb.rvwmo``, ``unit.store_queue``
+   * - DR-08
+     - A counter wraps in the cycle a load in L1 stamps it, and after a full period the stamp reads unchanged.
+     - Ordering violation (rare)
+     - Stages L1 to L3 record a wrap of the counters they stamped and set the flag when L3 writes the entry.
+     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters. The formal property is not yet written.
+   * - DR-09
+     - A load searching in the cycle an older store resolves in S2 sees it unresolved, so half the loads replay.
+     - Target missed
+     - The L2 search also compares against the store in S2 of the same cycle.
+     - ``top.dr09_same_cycle_resolve.rvwmo``, ``unit.store_queue``
+   * - DR-10
+     - The scoreboard binds a write-and-restore value to the latest store and finds a false cycle.
+     - False failure
+     - The checker tries every candidate store and fails only if none keeps the graph acyclic.
+     - ``selftest.graph``
+   * - DR-11
+     - The L3 stage with a 64-entry select and a 64:1 data mux needs about 3.3 ns.
+     - Timing failure
+     - Group winners of eight in L2, final select of eight in L3.
+     - Built so in the store queue. ``make synth`` is not yet run.
+   * - DR-12
+     - Eight SB entries held eight cycles each give one store per cycle with no slack.
+     - Target missed
+     - Selection in the insertion cycle, response two cycles after the request, two hold cycles.
+     - ``unit.store_buffer`` (DR-12 case). The throughput run is not yet written.
+   * - DR-13
+     - Two loads finishing together on the two pipes mark the younger one reordered.
+     - Target missed
+     - A load completing in the other pipe in the same cycle counts as executed.
+     - ``top.dr13_pair_complete.rvwmo``, ``unit.load_queue``
+   * - DR-14
+     - A flush applied a cycle late leaves stale free counts, and the ROB allocates past the new tail.
+     - Hang or corruption
+     - The flush is applied in the cycle it arrives and the free counts read zero in the next cycle.
+     - ``top.dr14_alloc_after_flush.rvwmo``, ``top.alloc_after_flush.rvwmo.10``, ``unit.queue_ctrl``
+
+The second review of the plan found the cases below.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - TSO, ``Ld C; Ld A; Ld B`` against remote ``A=1; C=1; B=1; A=0``: B is cleared of replay before A replays and reads the restored 0, so C=1, A=0, B=0 commits.
+     - Ordering violation
+     - The filter is applied at the in-order check after every older replay, and a load counts as reordered when an older load replayed after it executed (replay epoch).
+     - Model ``lsu_replay`` (the case and its fix), ``unit.replay`` (older-replay rule)
+   * - SR-2
+     - A hart spinning on LR keeps its line locked, and the lock holder never gets write permission.
+     - Hang
+     - An LR or AMO first unlocks any held line, and the L1D performs deferred invalidations before granting a new lock.
+     - Model ``lsu_pipe``, ``unit.store_buffer`` (head case). The two-hart spin test is not yet written.
+   * - SR-3
+     - With a full window, a flush after the youngest op names the head tag and removes every op.
+     - Hang
+     - The ROB never sends a flush when no younger op exists, and the port checker asserts that the flush tag is not the head tag.
+     - ``top.sr3_full_window.rvwmo``, port checker
+   * - SR-4
+     - A slow uncached read answered miss is repeated and reads the device twice.
+     - Data loss, hang
+     - An uncached read is performed once. The L1D keeps the data under the MSHR, and the repeated request collects it.
+     - Interface rule and head engine (``unit.store_buffer``). The testbench L1D does not yet model a slow device.
+   * - SR-5
+     - A pending mode change never takes effect under steady traffic.
+     - Hang
+     - Free counts read zero while the change is pending, so the queues drain.
+     - ``top.sr5_mode_change.rvwmo``, ``unit.regs``, ``unit.queue_ctrl``
+   * - SR-6
+     - SC.aqrl does not order younger loads, because SC has no LQ entry.
+     - Ordering violation
+     - SC takes an LQ entry, which counts as not executed until the SC completes.
+     - Model ``lsu_replay`` (SC order program)
+
+The protocol models found the cases below, each a counterexample to an earlier form of the rules.
+
+.. list-table:: Protocol models
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MF-1
+     - TSO, no-unresolved-store with no-recent-miss: a line gains write permission without a fill event, so the fill epoch misses an incoming edge and a forbidden outcome commits.
+     - Ordering violation
+     - Every gain of write permission is reported as a fill, and granting it invalidates every other copy.
+     - Model ``lsu_replay`` (SC order program). The testbench L1D does not yet report permission gains.
+   * - MF-2
+     - TSO, two SB entries for line A: the older is refused for a miss, and after the fill the L1D takes the younger as the refused line sent again, so the older value is left in memory.
+     - Data corruption
+     - No line write is sent while an older write to the same line is unanswered or refused, in either mode.
+     - Model ``lsu_pipe``, port checker, ``unit.store_buffer``
+   * - MF-3
+     - A store is acknowledged, then a remote write invalidates its line. A load or replay that misses uses the held SB bytes and commits the overwritten value.
+     - Data corruption
+     - SB bytes complete a load only together with an L1D hit.
+     - Model ``lsu_pipe``, ``unit.load_pipe`` (forward case)
+   * - MF-4
+     - A load in the L1D request cycle stamps its bucket after the cycle's invalidation, and the read hits in the invalidation cycle.
+     - Ordering violation
+     - Stamps are taken before the cycle's events, and a read requested in the invalidation cycle misses.
+     - Model ``lsu_pipe``, ``unit.load_pipe``
