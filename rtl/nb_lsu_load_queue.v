@@ -908,7 +908,9 @@ module nb_lsu_load_queue #(
     // Re-issue outputs
     // ========================================================================
     // A re-issue that the flush of this cycle removes is not offered
-    assign rei_valid     = rei_valid_reg & ~rei_gone;
+    // Not gated by a flush, so the pipe's issue ready stays a registered
+    // value. The pipe drops a flushed re-issue by its own tag check.
+    assign rei_valid     = rei_valid_reg;
     assign rei_idx       = {rei_idx_reg[1], rei_idx_reg[0]};
     assign rei_tag       = {rei_tag_reg[1], rei_tag_reg[0]};
     assign rei_va        = {rei_va_reg[1], rei_va_reg[0]};

@@ -917,7 +917,8 @@ module tb_load_queue_env #(
             bit v;
             int i;
             i = m_rei_idx[p];
-            v = m_rei_valid[p] && !(flush_valid && (age(m[i].tag) >= flush_age_v));
+            // the offer stays up in a flush cycle, and the pipe drops it by tag
+            v = m_rei_valid[p];
             if (rei_valid[p] !== v) begin
                 fail($sformatf("rei_valid[%0d] %b, model %b", p, rei_valid[p], v));
             end else if (v) begin
