@@ -39,6 +39,8 @@ module nb_lsu_head_ops #(
 
     // line write with unlock, taken in the cycle wr_send is high
     output wire                          wr_send,
+    input  wire                          wr_allow,
+    output wire                          wr_pending,
     output wire [`NB_LINE_W-1:0]         wr_line,
     output wire [2:0]                    wr_off,
     output wire [`NB_XLEN-1:0]           wr_data,
@@ -499,7 +501,11 @@ module nb_lsu_head_ops #(
                     ws_next = WS_SEND;
                 end
             end
-            WS_SEND: ws_next = WS_FLIGHT;
+            WS_SEND: begin
+                if (wr_allow) begin
+                    ws_next = WS_FLIGHT;
+                end
+            end
             default: begin
                 if (wr_resp_valid) begin
                     ws_next = WS_IDLE;
@@ -574,7 +580,8 @@ module nb_lsu_head_ops #(
     // ========================================================================
     // Outputs
     // ========================================================================
-    assign wr_send           = (ws_reg == WS_SEND);
+    assign wr_send           = (ws_reg == WS_SEND) && wr_allow;
+    assign wr_pending        = (ws_reg == WS_SEND);
     assign wr_line           = wr_line_reg;
     assign wr_off            = wr_off_reg;
     assign wr_data           = wr_data_reg;

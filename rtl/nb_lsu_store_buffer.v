@@ -289,6 +289,9 @@ module nb_lsu_store_buffer #(
     wire [`NB_LINE_BYTES-1:0] head_mask;
     wire                      head_ordered;
     wire                      head_idle;
+    wire                      head_allow;
+    wire                      head_recent;
+    wire                      head_pending;
 
     reg  [SB_ENTRIES-1:0]     eligible_vec;
     reg  [SB_ENTRIES-1:0]     select_vec;
@@ -310,13 +313,15 @@ module nb_lsu_store_buffer #(
             end
         end
         for (e = 0; e < SB_ENTRIES; e = e + 1) begin
-            select_vec[e] = eligible_vec[e] && !head_send && ~|(eligible_vec & older_reg[e]);
+            select_vec[e] = eligible_vec[e] && !head_pending && !head_recent &&
+                            ~|(eligible_vec & older_reg[e]);
         end
     end
 
     wire                      select_old = |select_vec;
     wire                      new_ok     = (~|new_dep) && ((mode == `NB_MODE_RVWMO) || ~|blocker_vec);
-    wire                      select_new = do_alloc && new_ok && !select_old && !head_send;
+    wire                      select_new = do_alloc && new_ok && !select_old && !head_pending &&
+                                           !head_recent;
     wire                      merge_sel  = do_merge && |(merge_vec & select_vec);
 
     reg  [`NB_LINE_W-1:0]     sel_line;
@@ -351,6 +356,12 @@ module nb_lsu_store_buffer #(
     reg                       req_unlock_reg;
     reg                       req_uncached_reg;
     reg                       req_head_reg;
+
+    // No write follows an unanswered write to the same line. Head writes and
+    // entry writes are kept a cycle apart on the port instead of comparing
+    // lines, because head writes are rare.
+    assign head_allow  = !(req_valid_reg && !req_head_reg);
+    assign head_recent = req_valid_reg && req_head_reg;
     reg  [IDX_W-1:0]          req_idx_reg;
 
     reg  [`NB_LINE_W-1:0]     req_line_next;
@@ -677,6 +688,8 @@ module nb_lsu_store_buffer #(
         .sq_cm_fault       (sq_cm_fault),
         .sq_drained        (sq_drained),
         .wr_send           (head_send),
+        .wr_allow          (head_allow),
+        .wr_pending        (head_pending),
         .wr_line           (head_line),
         .wr_off            (head_off),
         .wr_data           (head_data),
