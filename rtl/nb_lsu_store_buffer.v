@@ -357,11 +357,11 @@ module nb_lsu_store_buffer #(
     reg                       req_uncached_reg;
     reg                       req_head_reg;
 
-    // No write follows an unanswered write to the same line. Head writes and
-    // entry writes are kept a cycle apart on the port instead of comparing
-    // lines, because head writes are rare.
-    assign head_allow  = !(req_valid_reg && !req_head_reg);
-    assign head_recent = req_valid_reg && req_head_reg;
+    // A write to a line waits for the cycle after the answer of the previous
+    // write to it. Head writes and entry writes are kept that far apart on the
+    // port instead of comparing lines, because head writes are rare.
+    assign head_allow  = !(req_valid_reg && !req_head_reg) && !(fl1_valid_reg && !fl1_head_reg);
+    assign head_recent = (req_valid_reg && req_head_reg) || (fl1_valid_reg && fl1_head_reg);
     reg  [IDX_W-1:0]          req_idx_reg;
 
     reg  [`NB_LINE_W-1:0]     req_line_next;
