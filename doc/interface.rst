@@ -500,8 +500,10 @@ has left the SQ and the SB is empty.
    IO load     Uncached read, value on the late port, never replayed
    ==========  ===========================================================================
 
-The reservation is cleared by an SC, by an invalidation of its line, and in the
-cycle in which the 64-cycle timeout sends its unlock.
+The reservation is cleared by an SC, by an invalidation of its line, and when the
+64-cycle lock timeout queues its unlock. The unlock write waits for the line-write
+port to be clear of store buffer writes, so it is sent at most 68 cycles after
+the locked read was answered.
 
 6.2 Mode Change
 ---------------

@@ -140,7 +140,7 @@ module nb_lsu_store_buffer_chk #(
     end
 
     a_lock_bound : assert property (@(posedge clk) disable iff (rst)
-        lock_held |-> (lock_age <= LOCK_TIMEOUT + 3));
+        lock_held |-> (lock_age <= LOCK_TIMEOUT + 4));  // waits for the port
 
     a_one_lock : assert property (@(posedge clk) disable iff (rst)
         (hop_rd_valid && hop_rd_kind == 2'd2) |-> !lock_held);

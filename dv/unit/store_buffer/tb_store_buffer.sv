@@ -1510,7 +1510,7 @@ module tb_store_buffer;
             n++;
         end
         if (unlock_writes == l0) fail("lock_timeout: no unlock after the timeout");
-        else if (last_unlock_cyc - lock_grant_cyc > LOCK_TIMEOUT + 3) begin
+        else if (last_unlock_cyc - lock_grant_cyc > LOCK_TIMEOUT + 4) begin
             fail($sformatf("lock_timeout: unlock %0d cycles after the lock", last_unlock_cyc - lock_grant_cyc));
         end
 
@@ -1552,7 +1552,7 @@ module tb_store_buffer;
             n++;
         end
         if (unlock_writes == l0) fail("lock_traffic: no unlock after the timeout");
-        else if (last_unlock_cyc - lock_grant_cyc > LOCK_TIMEOUT + 3) begin
+        else if (last_unlock_cyc - lock_grant_cyc > LOCK_TIMEOUT + 4) begin
             fail($sformatf("lock_traffic: unlock %0d cycles after the lock", last_unlock_cyc - lock_grant_cyc));
         end
         drain_all("lock_traffic", 20000);
