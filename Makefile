@@ -27,7 +27,14 @@ UNIT_TESTS := queue_ctrl store_sets regs store_queue load_pipe load_queue replay
 
 TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               reset.rvwmo.5 reset.tso.6 faults.rvwmo.7 flush.rvwmo.8 flush.tso.9 \
-              alloc_after_flush.rvwmo.10 random_state.rvwmo.11
+              alloc_after_flush.rvwmo.10 random_state.rvwmo.11 \
+              dr01_sb_refusal.tso.21 dr01_sb_refusal.rvwmo.22 dr02_wake_race.tso.23 \
+              dr02_wake_race.rvwmo.24 dr04_squash_commit.tso.25 dr04_squash_commit.rvwmo.26 \
+              dr07_store_tlb.tso.27 dr07_store_tlb.rvwmo.28 dr09_same_cycle_resolve.rvwmo.29 \
+              dr09_same_cycle_resolve.tso.30 dr13_pair_complete.rvwmo.31 \
+              dr14_alloc_after_flush.tso.32 dr14_alloc_after_flush.rvwmo.33 \
+              reset_first_cycle.tso.34 reset_first_cycle.rvwmo.35 sr3_full_window.tso.36 \
+              sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39
 
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22

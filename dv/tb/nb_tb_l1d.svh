@@ -1,0 +1,529 @@
+// ============================================================================
+// nb_tb_l1d.svh : L1D model with read, write and event ports
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Miss status holding register
+// ----------------------------------------------------------------------------
+class nb_tb_mshr;
+  bit                   valid;
+  bit [`NB_LINE_W-1:0]  line;
+  longint               fill_at;
+  longint               last_refusal;
+  bit                   uncached;
+  bit                   for_write;
+  bit                   filled;
+  bit [`NB_PA_W-1:0]    address;
+  bit [127:0]           data;
+endclass
+
+// ----------------------------------------------------------------------------
+// Read in flight
+// ----------------------------------------------------------------------------
+class nb_tb_read;
+  int                   port;
+  longint               requested;
+  bit [`NB_PA_W-1:0]    address;
+  bit [1:0]             kind;
+  bit                   mshr_valid;
+  bit [`NB_MSHR_W-1:0]  mshr;
+  bit [127:0]           data;
+endclass
+
+// ----------------------------------------------------------------------------
+// Line write in flight
+// ----------------------------------------------------------------------------
+class nb_tb_write;
+  longint               requested;
+  bit [`NB_LINE_W-1:0]  line;
+  bit [511:0]           data;
+  bit [63:0]            mask;
+  bit                   ordered;
+  bit                   unlock;
+  bit                   uncached;
+endclass
+
+class nb_tb_l1d;
+
+  localparam int MSHRS = 1 << `NB_MSHR_W;
+
+  virtual nb_lsu_if     vif;
+  nb_tb_cfg             cfg;
+  nb_tb_mem             mem;
+
+  bit                   resident[bit [`NB_LINE_W-1:0]];
+  bit                   writable[bit [`NB_LINE_W-1:0]];
+  longint               last_inv[bit [`NB_LINE_W-1:0]];
+  nb_tb_mshr            mshr[MSHRS];
+
+  bit                   locked;
+  bit [`NB_LINE_W-1:0]  locked_line;
+  bit                   order_blocked;
+  bit [`NB_LINE_W-1:0]  order_line;
+
+  // Load port request waiting for its tag, then reads waiting for the answer
+  bit                   tag_wait[2];
+  bit [`NB_PAGE_OFF_W-1:0] tag_wait_offset[2];
+  longint               tag_wait_cycle[2];
+  nb_tb_read            rp_wait;
+  nb_tb_read            reads[$];
+  nb_tb_write           writes[$];
+
+  int                   load_reads;
+  int                   load_hits;
+  int                   replay_reads;
+  int                   line_writes;
+  int                   refusals;
+  int                   invalidations;
+  int                   fills;
+  int                   device_reads;
+
+  longint               now;
+
+  function void note(string text);
+    if (cfg.trace) $display("%0d: L1D %s", now, text);
+  endfunction
+
+  function new(virtual nb_lsu_if vif, nb_tb_cfg cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+    mem      = new();
+    for (int m = 0; m < MSHRS; m++) mshr[m] = new();
+    reset();
+  endfunction
+
+  // Contents and residency survive a reset, everything in flight does not
+  function void reset();
+    for (int m = 0; m < MSHRS; m++) mshr[m].valid = 1'b0;
+    locked        = 1'b0;
+    order_blocked = 1'b0;
+    tag_wait[0]   = 1'b0;
+    tag_wait[1]   = 1'b0;
+    rp_wait       = null;
+    reads.delete();
+    writes.delete();
+  endfunction
+
+  function void warm(bit [`NB_PA_W-1:0] address);
+    resident[address[`NB_PA_W-1:6]] = 1'b1;
+    if ($urandom_range(1)) writable[address[`NB_PA_W-1:6]] = 1'b1;
+  endfunction
+
+  function void drive_idle();
+    vif.m_l1ld0_resp_valid = 1'b0;
+    vif.m_l1ld1_resp_valid = 1'b0;
+    vif.m_l1rp_resp_valid  = 1'b0;
+    vif.m_l1wr_resp_valid  = 1'b0;
+    vif.m_l1ld0_resp_code  = '0;
+    vif.m_l1ld1_resp_code  = '0;
+    vif.m_l1rp_resp_code   = '0;
+    vif.m_l1wr_resp_code   = '0;
+    vif.m_l1ld0_resp_mshr  = '0;
+    vif.m_l1ld1_resp_mshr  = '0;
+    vif.m_l1rp_resp_mshr   = '0;
+    vif.m_l1wr_resp_mshr   = '0;
+    vif.m_l1ld0_resp_data  = '0;
+    vif.m_l1ld1_resp_data  = '0;
+    vif.m_l1rp_resp_data   = '0;
+    vif.s_l1ev_inv_valid   = 1'b0;
+    vif.s_l1ev_inv_line    = '0;
+    vif.s_l1ev_fill_valid  = 1'b0;
+    vif.s_l1ev_fill_line   = '0;
+    vif.s_l1ev_fill_mshr   = '0;
+  endfunction
+
+  function void drive_noise();
+    vif.m_l1ld0_resp_valid = 1'b1;
+    vif.m_l1ld1_resp_valid = 1'b1;
+    vif.m_l1rp_resp_valid  = 1'b1;
+    vif.m_l1wr_resp_valid  = 1'b1;
+    vif.m_l1ld0_resp_code  = $urandom();
+    vif.m_l1ld1_resp_code  = $urandom();
+    vif.m_l1rp_resp_code   = $urandom();
+    vif.m_l1wr_resp_code   = $urandom();
+    vif.s_l1ev_inv_valid   = 1'b1;
+    vif.s_l1ev_inv_line    = {$urandom(), $urandom()};
+    vif.s_l1ev_fill_valid  = 1'b1;
+    vif.s_l1ev_fill_line   = {$urandom(), $urandom()};
+    vif.s_l1ev_fill_mshr   = $urandom();
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Helpers
+  // ------------------------------------------------------------------------
+  // Bytes past the end of the line are don't-care and read as noise
+  function bit [127:0] window(bit [`NB_PA_W-1:0] address);
+    bit [`NB_PA_W-1:0] start;
+    bit [127:0]        data;
+    start = {address[`NB_PA_W-1:3], 3'b000};
+    for (int i = 0; i < 16; i++) begin
+      if (start[5:0] + i < 64) data[8*i+:8] = mem.read(start + i);
+      else data[8*i+:8] = $urandom();
+    end
+    return data;
+  endfunction
+
+  function bit line_present(bit [`NB_LINE_W-1:0] line, longint requested);
+    if (!resident.exists(line)) return 1'b0;
+    if (last_inv.exists(line) && last_inv[line] >= requested) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function int mshr_of(bit [`NB_LINE_W-1:0] line);
+    for (int m = 0; m < MSHRS; m++)
+      if (mshr[m].valid && !mshr[m].uncached && mshr[m].line == line) return m;
+    return -1;
+  endfunction
+
+  function int mshr_free();
+    int in_use;
+    int free_list[$];
+    in_use = 0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr[m].valid) in_use++;
+      else free_list.push_back(m);
+    end
+    if (in_use >= cfg.l1_mshrs || free_list.size() == 0) return -1;
+    return free_list[$urandom_range(free_list.size() - 1)];
+  endfunction
+
+  function void schedule_fill(int m, longint cycle);
+    mshr[m].last_refusal = cycle;
+    if (mshr[m].fill_at <= cycle)
+      mshr[m].fill_at = cycle + 1 + $urandom_range(cfg.l1_fill_delay_max);
+  endfunction
+
+  // Miss for a cached line or for write permission: share the line's MSHR or take a new one,
+  // -1 when none is free
+  function int miss(bit [`NB_LINE_W-1:0] line, longint cycle, bit for_write);
+    int m;
+    m = mshr_of(line);
+    if (m < 0) begin
+      m = mshr_free();
+      if (m < 0) return -1;
+      mshr[m].valid     = 1'b1;
+      mshr[m].line      = line;
+      mshr[m].uncached  = 1'b0;
+      mshr[m].for_write = 1'b0;
+      mshr[m].filled    = 1'b0;
+      mshr[m].fill_at   = 0;
+    end
+    mshr[m].for_write |= for_write;
+    schedule_fill(m, cycle);
+    return m;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Events of the cycle
+  // ------------------------------------------------------------------------
+  function void events(longint cycle);
+    int                  best;
+    bit [`NB_LINE_W-1:0] candidates[$];
+    bit [`NB_LINE_W-1:0] line;
+
+    vif.s_l1ev_fill_valid = 1'b0;
+    vif.s_l1ev_fill_line  = {$urandom(), $urandom()};
+    vif.s_l1ev_fill_mshr  = $urandom();
+    vif.s_l1ev_inv_valid  = 1'b0;
+    vif.s_l1ev_inv_line   = {$urandom(), $urandom()};
+
+    // One fill, the most overdue first
+    best = -1;
+    for (int m = 0; m < MSHRS; m++)
+      if (mshr[m].valid && !mshr[m].filled && mshr[m].fill_at <= cycle &&
+          (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
+    if (best >= 0) begin
+      if (mshr[best].last_refusal >= cycle)
+        nb_tb_fail($sformatf("L1D rule 1: fill of MSHR %0d not after its miss response", best));
+      vif.s_l1ev_fill_valid = 1'b1;
+      vif.s_l1ev_fill_line  = mshr[best].line;
+      vif.s_l1ev_fill_mshr  = best;
+      fills++;
+      note($sformatf("fill line %h MSHR %0d", mshr[best].line, best));
+      if (mshr[best].uncached) mshr[best].filled = 1'b1;
+      else begin
+        resident[mshr[best].line] = 1'b1;
+        if (mshr[best].for_write || $urandom_range(1)) writable[mshr[best].line] = 1'b1;
+        mshr[best].valid = 1'b0;
+      end
+    end
+
+    // One invalidation of a line that is neither locked nor being filled
+    if ($urandom_range(999) < cfg.l1_inv_per_mille) begin
+      foreach (resident[l])
+        if (!(locked && l == locked_line) && mshr_of(l) < 0 &&
+            !(vif.s_l1ev_fill_valid && vif.s_l1ev_fill_line == l))
+          candidates.push_back(l);
+      if (candidates.size() > 0) begin
+        line = candidates[$urandom_range(candidates.size() - 1)];
+        resident.delete(line);
+        writable.delete(line);
+        last_inv[line]       = cycle;
+        vif.s_l1ev_inv_valid = 1'b1;
+        vif.s_l1ev_inv_line  = line;
+        invalidations++;
+        note($sformatf("invalidate line %h", line));
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Line writes, answered two cycles after the request
+  // ------------------------------------------------------------------------
+  function void write_response(longint cycle);
+    nb_tb_write write;
+    bit [1:0]   code;
+    int         m;
+
+    vif.m_l1wr_resp_valid = 1'b0;
+    vif.m_l1wr_resp_code  = $urandom();
+    vif.m_l1wr_resp_mshr  = $urandom();
+    if (writes.size() == 0 || writes[0].requested + 2 != cycle) return;
+    write = writes.pop_front();
+    line_writes++;
+    m     = 0;
+
+    if (write.uncached) code = `NB_WRESP_DONE;
+    else if (write.unlock && locked && write.line == locked_line) code = `NB_WRESP_DONE;
+    else if (write.mask == '0) code = `NB_WRESP_DONE;
+    else if (write.ordered && order_blocked && write.line != order_line) code = `NB_WRESP_ORDER;
+    else if (line_present(write.line, write.requested) && writable.exists(write.line))
+      code = `NB_WRESP_DONE;
+    else begin
+      m = miss(write.line, cycle, 1'b1);
+      code = (m < 0) ? `NB_WRESP_BUSY : `NB_WRESP_MISS;
+      if (m < 0) m = $urandom();
+    end
+
+    if (write.unlock && locked && write.line == locked_line) begin
+      if (code != `NB_WRESP_DONE) nb_tb_fail("L1D rule 2: unlocking write refused");
+      locked = 1'b0;
+    end
+    if (write.ordered) begin
+      if (code == `NB_WRESP_DONE && order_blocked && write.line == order_line)
+        order_blocked = 1'b0;
+      else if (code == `NB_WRESP_MISS || code == `NB_WRESP_BUSY) begin
+        order_blocked = 1'b1;
+        order_line    = write.line;
+      end
+    end
+
+    if (code == `NB_WRESP_DONE) begin
+      for (int j = 0; j < 64; j++)
+        if (write.mask[j]) mem.write({write.line, 6'(j)}, write.data[8*j+:8]);
+    end else refusals++;
+
+    vif.m_l1wr_resp_valid = 1'b1;
+    vif.m_l1wr_resp_code  = code;
+    vif.m_l1wr_resp_mshr  = m;
+    note($sformatf("write line %h mask %h%s%s%s answered %0d MSHR %0d", write.line, write.mask,
+                   nb_tb_pick(write.ordered, " ordered", ""),
+                   nb_tb_pick(write.unlock, " unlock", ""),
+                   nb_tb_pick(write.uncached, " uncached", ""), code, m));
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Reads, answered two cycles after the request
+  // ------------------------------------------------------------------------
+  function void read_answer(nb_tb_read read, longint cycle, output bit [1:0] code,
+                            output bit [`NB_MSHR_W-1:0] id, output bit [127:0] data);
+    bit [`NB_LINE_W-1:0] line;
+    int                  m;
+
+    line = read.address[`NB_PA_W-1:6];
+    data = {$urandom(), $urandom(), $urandom(), $urandom()};
+    id   = $urandom();
+
+    // Uncached reads reach the device once, a miss keeps the data for collection
+    if (read.kind == `NB_RKIND_UNCACHED) begin
+      if (read.mshr_valid) begin
+        m = read.mshr;
+        if (!mshr[m].valid || !mshr[m].uncached || !mshr[m].filled ||
+            mshr[m].address != read.address) begin
+          nb_tb_fail($sformatf("L1D: uncached read names MSHR %0d, which holds nothing for %h",
+                               m, read.address));
+          code = `NB_RESP_RETRY;
+          return;
+        end
+        code          = `NB_RESP_HIT;
+        data          = mshr[m].data;
+        mshr[m].valid = 1'b0;
+        return;
+      end
+      if ($urandom_range(99) < cfg.l1_uncached_miss_pct) begin
+        m = mshr_free();
+        if (m < 0) begin
+          code = `NB_RESP_RETRY;
+          return;
+        end
+        device_reads++;
+        mshr[m].valid    = 1'b1;
+        mshr[m].uncached = 1'b1;
+        mshr[m].filled   = 1'b0;
+        mshr[m].line     = line;
+        mshr[m].address  = read.address;
+        mshr[m].data     = read.data;
+        mshr[m].fill_at  = 0;
+        schedule_fill(m, cycle);
+        code = `NB_RESP_MISS;
+        id   = m;
+        return;
+      end
+      device_reads++;
+      code = `NB_RESP_HIT;
+      data = read.data;
+      return;
+    end
+
+    if ($urandom_range(99) < cfg.l1_retry_pct) begin
+      code = `NB_RESP_RETRY;
+      return;
+    end
+    // A locked read needs write permission, and gaining it is reported as a fill
+    if (line_present(line, read.requested) &&
+        (read.kind != `NB_RKIND_LOCKED || writable.exists(line))) begin
+      if (last_inv.exists(line) && last_inv[line] >= read.requested)
+        nb_tb_fail($sformatf("L1D rule 4: hit on line %h invalidated after the request", line));
+      code = `NB_RESP_HIT;
+      data = read.data;
+      if (read.kind == `NB_RKIND_LOCKED && read.port == 2) begin
+        if (locked && locked_line != line)
+          nb_tb_fail($sformatf("L1D: second lock while %h is locked", locked_line));
+        locked      = 1'b1;
+        locked_line = line;
+      end
+      return;
+    end
+    m = miss(line, cycle, read.kind == `NB_RKIND_LOCKED);
+    if (m < 0) code = `NB_RESP_RETRY;
+    else begin
+      code = `NB_RESP_MISS;
+      id   = m;
+    end
+  endfunction
+
+  function void read_response(longint cycle);
+    bit [1:0]            code[3];
+    bit [`NB_MSHR_W-1:0] id[3];
+    bit [127:0]          data[3];
+    bit                  valid[3];
+    nb_tb_read           read;
+
+    for (int p = 0; p < 3; p++) begin
+      valid[p] = 1'b0;
+      code[p]  = $urandom();
+      id[p]    = $urandom();
+      data[p]  = {$urandom(), $urandom(), $urandom(), $urandom()};
+    end
+    while (reads.size() > 0 && reads[0].requested + 2 == cycle) begin
+      read = reads.pop_front();
+      if (valid[read.port]) nb_tb_fail($sformatf("L1D model: two answers on port %0d", read.port));
+      valid[read.port] = 1'b1;
+      read_answer(read, cycle, code[read.port], id[read.port], data[read.port]);
+      note($sformatf("port %0d read %h kind %0d answered %0d MSHR %0d data %h", read.port,
+                     read.address, read.kind, code[read.port], id[read.port], data[read.port]));
+      if (read.port < 2) begin
+        load_reads++;
+        if (code[read.port] == `NB_RESP_HIT) load_hits++;
+      end else replay_reads++;
+    end
+
+    vif.m_l1ld0_resp_valid = valid[0];
+    vif.m_l1ld0_resp_code  = code[0];
+    vif.m_l1ld0_resp_mshr  = id[0];
+    vif.m_l1ld0_resp_data  = data[0];
+    vif.m_l1ld1_resp_valid = valid[1];
+    vif.m_l1ld1_resp_code  = code[1];
+    vif.m_l1ld1_resp_mshr  = id[1];
+    vif.m_l1ld1_resp_data  = data[1];
+    vif.m_l1rp_resp_valid  = valid[2];
+    vif.m_l1rp_resp_code   = code[2];
+    vif.m_l1rp_resp_mshr   = id[2];
+    vif.m_l1rp_resp_data   = data[2];
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Answers and events at the start of a cycle
+  // ------------------------------------------------------------------------
+  function void drive(longint cycle);
+    now = cycle;
+    events(cycle);
+    write_response(cycle);
+    read_response(cycle);
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Requests at the end of a cycle, once the tag path has settled
+  // ------------------------------------------------------------------------
+  function void sample(longint cycle);
+    nb_tb_read  read;
+    nb_tb_write write;
+    bit         request[2];
+    bit [`NB_PAGE_OFF_W-1:0] offset[2];
+    bit [`NB_PA_W-13:0]      ppn[2];
+    bit                      kill[2];
+
+    now        = cycle;
+    request[0] = vif.m_l1ld0_req_valid;
+    offset[0]  = vif.m_l1ld0_req_offset;
+    ppn[0]     = vif.m_l1ld0_tag_ppn;
+    kill[0]    = vif.m_l1ld0_tag_kill;
+    request[1] = vif.m_l1ld1_req_valid;
+    offset[1]  = vif.m_l1ld1_req_offset;
+    ppn[1]     = vif.m_l1ld1_tag_ppn;
+    kill[1]    = vif.m_l1ld1_tag_kill;
+
+    // Tags of last cycle's load requests
+    for (int p = 0; p < 2; p++) begin
+      if (tag_wait[p] && !kill[p]) begin
+        read            = new();
+        read.port       = p;
+        read.requested  = tag_wait_cycle[p];
+        read.address    = {ppn[p], tag_wait_offset[p]};
+        read.kind       = `NB_RKIND_REPLAY;
+        read.mshr_valid = 1'b0;
+        read.data       = window(read.address);
+        reads.push_back(read);
+      end
+      tag_wait[p]        = request[p];
+      tag_wait_offset[p] = offset[p];
+      tag_wait_cycle[p]  = cycle;
+    end
+    if (rp_wait != null) begin
+      rp_wait.data = window(rp_wait.address);
+      reads.push_back(rp_wait);
+      rp_wait = null;
+    end
+    if (vif.m_l1rp_req_valid) begin
+      rp_wait            = new();
+      rp_wait.port       = 2;
+      rp_wait.requested  = cycle;
+      rp_wait.address    = vif.m_l1rp_req_addr;
+      rp_wait.kind       = vif.m_l1rp_req_kind;
+      rp_wait.mshr_valid = vif.m_l1rp_req_mshr_valid;
+      rp_wait.mshr       = vif.m_l1rp_req_mshr;
+    end
+
+    if (vif.m_l1wr_req_valid) begin
+      foreach (writes[i])
+        if (writes[i].line == vif.m_l1wr_req_line)
+          nb_tb_fail($sformatf("line write to %h while an older write to it is unanswered",
+                               vif.m_l1wr_req_line));
+      write           = new();
+      write.requested = cycle;
+      write.line      = vif.m_l1wr_req_line;
+      write.data      = vif.m_l1wr_req_data;
+      write.mask      = vif.m_l1wr_req_mask;
+      write.ordered   = vif.m_l1wr_req_ordered;
+      write.unlock    = vif.m_l1wr_req_unlock;
+      write.uncached  = vif.m_l1wr_req_uncached;
+      writes.push_back(write);
+    end
+  endfunction
+
+  function bit idle();
+    return reads.size() == 0 && writes.size() == 0 && rp_wait == null && !tag_wait[0] &&
+           !tag_wait[1];
+  endfunction
+
+endclass
