@@ -2,6 +2,7 @@
 # Makefile : lint, elaboration, tests and protocol models
 # ============================================================================
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD      ?= build
 RTL_F      := rtl/nb_lsu.f
@@ -45,7 +46,7 @@ VL_IDS     := $(addprefix vl.,$(VL_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
-.PHONY: all lint test regress single progs elab model clean tool-versions
+.PHONY: all lint test regress single progs elab model synth clean tool-versions
 
 all: lint elab test
 
@@ -165,6 +166,15 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
 	  timeout 300 $(BUILD)/model/$$n || exit 1; \
 	done
+
+# ----------------------------------------------------------------------------
+# Synthesis of the full-size design at the slow corner (outside CI)
+# ----------------------------------------------------------------------------
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH_RUN,$(RTL_F),nb_lsu,syn/nb_lsu.sdc,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -40 $(BUILD)/synth/synth.log; exit 1; }
+	@cat $(BUILD)/synth/results.txt
 
 tool-versions:
 	@$(TOOL_VERSIONS)

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tb
+syn/models/fakeregfile_128x64.v
 rtl/nb_ram_1r1w.v
 rtl/nb_lsu_agu.v
 rtl/nb_lsu_queue_ctrl.v

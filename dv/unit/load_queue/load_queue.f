@@ -1,4 +1,5 @@
 +incdir+rtl/include
+syn/models/fakeregfile_128x64.v
 rtl/nb_ram_1r1w.v
 rtl/nb_lsu_load_queue.v
 dv/sva/nb_lsu_load_queue_chk.sv
