@@ -230,7 +230,10 @@ arrived. A head op is commit-ready once it has completed. A faulting op is
 commit-ready, and the ROB takes the trap when it reaches commit.
 
 The oldest-fault register keeps the faulting op with the smallest age. It is
-cleared when a flush removes that op.
+cleared when a flush removes that op or when that op commits. For a line-crossing
+access the fault of the low half is reported when the low half faults, with the
+access's own address. Otherwise the high half's fault is reported, with the
+address of its first byte, which is the start of the second line.
 
 2.6 Flush, Head Tag and Squash
 ------------------------------
