@@ -1,0 +1,512 @@
+// ============================================================================
+// nb_lsu_formal_sva.sv : formal properties as concurrent assertions
+// ============================================================================
+`include "nb_lsu_defs.vh"
+
+// ============================================================================
+// Forwarding picks the youngest older covering store
+// ============================================================================
+module nb_lsu_forward_sva #(
+    parameter SQ_DEPTH = 64,
+    parameter SQ_IDX_W = $clog2(SQ_DEPTH),
+    parameter SQ_PTR_W = SQ_IDX_W + 1
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic [  SQ_PTR_W-1:0] head_ptr,
+    input logic [  SQ_DEPTH-1:0] valid_reg,
+    input logic [  SQ_DEPTH-1:0] wrap_reg,
+    input logic [  SQ_DEPTH-1:0] fault_reg,
+    input logic [  SQ_DEPTH-1:0] s2_fault,
+    input logic [  SQ_DEPTH-1:0] resolved,
+    input logic [  SQ_DEPTH-1:0] s2_resolves,
+    input logic [  SQ_DEPTH-1:0] lo_ok_reg,
+    input logic [  SQ_DEPTH-1:0] hi_ok_reg,
+    input logic [  SQ_DEPTH-1:0] s2_hit_lo,
+    input logic [  SQ_DEPTH-1:0] s2_hit_hi,
+    input logic [  SQ_DEPTH-1:0] plain_reg,
+    input logic [  SQ_DEPTH-1:0] split_reg,
+    input logic [  SQ_DEPTH-1:0] io_reg,
+    input logic [  SQ_DEPTH-1:0] data_ok_next,
+    input logic [          41:0] line_lo_reg [0:SQ_DEPTH-1],
+    input logic [          41:0] line_hi_reg [0:SQ_DEPTH-1],
+    input logic [          63:0] mask_lo_reg [0:SQ_DEPTH-1],
+    input logic [          63:0] mask_hi_reg [0:SQ_DEPTH-1],
+    input logic [          63:0] data_next   [0:SQ_DEPTH-1],
+    input logic [          63:0] va_reg      [0:SQ_DEPTH-1],
+    input logic [          47:0] m_tlb_resp_paddr,
+    input logic                  m_tlb_resp_io,
+    input logic [           1:0] srch_valid,
+    input logic [          83:0] srch_line,
+    input logic [         127:0] srch_mask,
+    input logic [          11:0] srch_off,
+    input logic [2*SQ_PTR_W-1:0] srch_sq_pos,
+    input logic [           1:0] srch_fwd,
+    input logic [         127:0] srch_data,
+    input logic [           1:0] srch_wait,
+    input logic [2*SQ_PTR_W-1:0] srch_wait_ptr,
+    input logic [           1:0] srch_unres
+);
+
+    function automatic int unsigned lin(input logic [SQ_PTR_W-1:0] ptr);
+        return ptr[SQ_IDX_W] * SQ_DEPTH + ptr[SQ_IDX_W-1:0];
+    endfunction
+
+    for (genvar p = 0; p < 2; p++) begin : g_port
+        logic                found;
+        logic                fwd;
+        logic                unres;
+        logic [        63:0] data;
+        logic [SQ_PTR_W-1:0] ptr;
+        logic                l3_valid;
+        logic                l3_found;
+        logic                l3_fwd;
+        logic                l3_unres;
+        logic [        63:0] l3_data;
+        logic [SQ_PTR_W-1:0] l3_ptr;
+
+        // flat youngest-first select in age order from the head
+        always_comb begin
+            logic [41:0] ld_line;
+            logic [63:0] ld_mask;
+            logic [ 5:0] ld_off;
+            int unsigned older_n;
+            found   = 1'b0;
+            fwd     = 1'b0;
+            unres   = 1'b0;
+            data    = '0;
+            ptr     = '0;
+            ld_line = srch_line[p*42+:42];
+            ld_mask = srch_mask[p*64+:64];
+            ld_off  = srch_off[p*6+:6];
+            older_n = (lin(srch_sq_pos[p*SQ_PTR_W+:SQ_PTR_W]) + 2 * SQ_DEPTH - lin(head_ptr)) %
+                      (2 * SQ_DEPTH);
+            for (int k = 0; k < SQ_DEPTH; k++) begin
+                int unsigned e;
+                logic        older;
+                logic [41:0] lo_line;
+                logic [41:0] hi_line;
+                logic        lo_hit;
+                logic        hi_hit;
+                logic        covers;
+                logic        usable;
+                e       = (head_ptr[SQ_IDX_W-1:0] + k) % SQ_DEPTH;
+                older   = valid_reg[e] && (k < older_n);
+                lo_line = s2_hit_lo[e] ? m_tlb_resp_paddr[47:6] : line_lo_reg[e];
+                hi_line = s2_hit_hi[e] ? m_tlb_resp_paddr[47:6] : line_hi_reg[e];
+                lo_hit  = (lo_ok_reg[e] || s2_hit_lo[e]) && (lo_line == ld_line) &&
+                          |(mask_lo_reg[e] & ld_mask);
+                hi_hit  = (hi_ok_reg[e] || s2_hit_hi[e]) && (hi_line == ld_line) &&
+                          |(mask_hi_reg[e] & ld_mask);
+                covers  = lo_hit ? ((ld_mask & ~mask_lo_reg[e]) == '0) :
+                                   ((ld_mask & ~mask_hi_reg[e]) == '0);
+                usable  = plain_reg[e] && !split_reg[e] && !io_reg[e] &&
+                          !((s2_hit_lo[e] || s2_hit_hi[e]) && m_tlb_resp_io);
+                if (older && !fault_reg[e] && !s2_fault[e] && (lo_hit || hi_hit)) begin
+                    found = 1'b1;
+                    fwd   = covers && usable && data_ok_next[e];
+                    data  = data_next[e] >> {ld_off - va_reg[e][5:0], 3'b000};
+                    ptr   = {wrap_reg[e], SQ_IDX_W'(e)};
+                end
+                if (older && !resolved[e] && !s2_resolves[e]) begin
+                    unres = 1'b1;
+                end
+            end
+        end
+
+        always_ff @(posedge clk) begin
+            if (rst) begin
+                l3_valid <= 1'b0;
+            end else begin
+                l3_valid <= srch_valid[p];
+            end
+            l3_found <= found;
+            l3_fwd   <= fwd;
+            l3_unres <= unres;
+            l3_data  <= data;
+            l3_ptr   <= ptr;
+        end
+
+        a_fwd_youngest :
+        assert property (@(posedge clk) disable iff (rst)
+            srch_fwd[p] == (l3_valid && l3_fwd));
+        a_fwd_data :
+        assert property (@(posedge clk) disable iff (rst)
+            srch_fwd[p] |-> (srch_data[p*64+:64] == l3_data));
+        a_fwd_wait :
+        assert property (@(posedge clk) disable iff (rst)
+            srch_wait[p] == (l3_valid && l3_found && !l3_fwd));
+        a_fwd_wait_ptr :
+        assert property (@(posedge clk) disable iff (rst)
+            srch_wait[p] |-> (srch_wait_ptr[p*SQ_PTR_W+:SQ_PTR_W] == l3_ptr));
+        a_fwd_unres :
+        assert property (@(posedge clk) disable iff (rst)
+            srch_unres[p] == (l3_valid && l3_unres));
+    end
+
+endmodule
+
+bind nb_lsu_store_queue nb_lsu_forward_sva #(
+    .SQ_DEPTH(SQ_DEPTH)
+) u_forward_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .head_ptr        (head_ptr),
+    .valid_reg       (valid_reg),
+    .wrap_reg        (wrap_reg),
+    .fault_reg       (fault_reg),
+    .s2_fault        (s2_fault),
+    .resolved        (resolved),
+    .s2_resolves     (s2_resolves),
+    .lo_ok_reg       (lo_ok_reg),
+    .hi_ok_reg       (hi_ok_reg),
+    .s2_hit_lo       (s2_hit_lo),
+    .s2_hit_hi       (s2_hit_hi),
+    .plain_reg       (plain_reg),
+    .split_reg       (split_reg),
+    .io_reg          (io_reg),
+    .data_ok_next    (data_ok_next),
+    .line_lo_reg     (line_lo_reg),
+    .line_hi_reg     (line_hi_reg),
+    .mask_lo_reg     (mask_lo_reg),
+    .mask_hi_reg     (mask_hi_reg),
+    .data_next       (data_next),
+    .va_reg          (va_reg),
+    .m_tlb_resp_paddr(m_tlb_resp_paddr),
+    .m_tlb_resp_io   (m_tlb_resp_io),
+    .srch_valid      (srch_valid),
+    .srch_line       (srch_line),
+    .srch_mask       (srch_mask),
+    .srch_off        (srch_off),
+    .srch_sq_pos     (srch_sq_pos),
+    .srch_fwd        (srch_fwd),
+    .srch_data       (srch_data),
+    .srch_wait       (srch_wait),
+    .srch_wait_ptr   (srch_wait_ptr),
+    .srch_unres      (srch_unres)
+);
+
+// ============================================================================
+// The load queue keeps program order
+// ============================================================================
+module nb_lsu_order_sva #(
+    parameter LQ_DEPTH = 96,
+    parameter LQ_IDX_W = $clog2(LQ_DEPTH),
+    parameter LQ_PTR_W = LQ_IDX_W + 1
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic [LQ_PTR_W-1:0] head_ptr,
+    input logic [LQ_PTR_W-1:0] tail_ptr,
+    input logic [LQ_PTR_W-1:0] chk_ptr,
+    input logic [         7:0] head_tag,
+    input logic                flush_valid,
+    input logic [  LQ_IDX_W:0] flush_keep,
+    input logic [         2:0] commit_n,
+    input logic [LQ_DEPTH-1:0] valid_reg,
+    input logic [LQ_DEPTH-1:0] remove,
+    input logic [LQ_DEPTH-1:0] commit_hit,
+    input logic [LQ_DEPTH-1:0] alloc_hit,
+    input logic [         7:0] tag_reg   [0:LQ_DEPTH-1]
+);
+
+    function automatic int unsigned lin(input logic [LQ_PTR_W-1:0] ptr);
+        return ptr[LQ_IDX_W] * LQ_DEPTH + ptr[LQ_IDX_W-1:0];
+    endfunction
+
+    function automatic int unsigned span(input logic [LQ_PTR_W-1:0] a,
+                                         input logic [LQ_PTR_W-1:0] b);
+        return (lin(a) + 2 * LQ_DEPTH - lin(b)) % (2 * LQ_DEPTH);
+    endfunction
+
+    logic [LQ_DEPTH-1:0] in_queue;
+    logic                ages_rise;
+    logic                suffix;
+    logic                at_tail;
+    logic                at_head;
+    int unsigned         kept;
+
+    always_comb begin
+        int unsigned used;
+        int unsigned checked;
+        logic        removing;
+        logic [7:0]  last_age;
+        used      = span(tail_ptr, head_ptr);
+        checked   = span(chk_ptr, head_ptr);
+        ages_rise = 1'b1;
+        suffix    = 1'b1;
+        at_tail   = 1'b1;
+        at_head   = 1'b1;
+        removing  = 1'b0;
+        kept      = 0;
+        last_age  = '0;
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+            int unsigned head_offset;
+            head_offset = (i + LQ_DEPTH - head_ptr[LQ_IDX_W-1:0]) % LQ_DEPTH;
+            in_queue[i] = (head_offset < used);
+        end
+        for (int k = 0; k < LQ_DEPTH; k++) begin
+            int unsigned e;
+            e = (head_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
+            if (k < used) begin
+                if ((k > 0) && ((tag_reg[e] - head_tag) <= last_age)) ages_rise = 1'b0;
+                last_age = tag_reg[e] - head_tag;
+                if (removing && !remove[e]) suffix = 1'b0;
+                removing = removing || remove[e];
+                if (!remove[e]) kept++;
+                if (commit_hit[e] && ((k >= commit_n) || (k >= checked))) at_head = 1'b0;
+            end
+            if (alloc_hit[e] && valid_reg[e]) at_tail = 1'b0;
+        end
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+            int unsigned tail_offset;
+            tail_offset = (i + LQ_DEPTH - tail_ptr[LQ_IDX_W-1:0]) % LQ_DEPTH;
+            if (alloc_hit[i] && (tail_offset >= 4)) at_tail = 1'b0;
+        end
+    end
+
+    a_order_range :
+    assert property (@(posedge clk) disable iff (rst) valid_reg == in_queue);
+    a_order_ages :
+    assert property (@(posedge clk) disable iff (rst) ages_rise);
+    a_order_flush_suffix :
+    assert property (@(posedge clk) disable iff (rst) suffix);
+    a_order_flush_keep :
+    assert property (@(posedge clk) disable iff (rst) flush_valid |-> (flush_keep == kept));
+    a_order_alloc_tail :
+    assert property (@(posedge clk) disable iff (rst) at_tail);
+    a_order_commit_head :
+    assert property (@(posedge clk) disable iff (rst) at_head);
+
+endmodule
+
+bind nb_lsu_load_queue nb_lsu_order_sva #(
+    .LQ_DEPTH(LQ_DEPTH)
+) u_order_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .head_ptr   (head_ptr),
+    .tail_ptr   (tail_ptr),
+    .chk_ptr    (chk_ptr),
+    .head_tag   (head_tag),
+    .flush_valid(flush_valid),
+    .flush_keep (flush_keep),
+    .commit_n   (commit_n),
+    .valid_reg  (valid_reg),
+    .remove     (remove),
+    .commit_hit (commit_hit),
+    .alloc_hit  (alloc_hit),
+    .tag_reg    (tag_reg)
+);
+
+// ============================================================================
+// No reordered load passes the check unreplayed, and the head passes in time
+// ============================================================================
+module nb_lsu_replay_rule_sva #(
+    parameter LQ_DEPTH = 96,
+    parameter LQ_IDX_W = $clog2(LQ_DEPTH),
+    parameter LQ_PTR_W = LQ_IDX_W + 1,
+    parameter SQ_PTR_W = 7,
+    parameter BOUND    = 7
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic [         1:0] filter,
+    input logic                inv_valid,
+    input logic [        41:0] inv_line,
+    input logic                fill_valid,
+    input logic [         1:0] wr_valid,
+    input logic [2*LQ_IDX_W-1:0] wr_idx,
+    input logic [         1:0] wr_split,
+    input logic [         7:0] wr_bucket0,
+    input logic [         7:0] wr_bucket1,
+    input logic [LQ_PTR_W-1:0] chk_ptr,
+    input logic [LQ_PTR_W-1:0] tail_ptr,
+    input logic [         2:0] pass_count,
+    input logic [         3:0] win_valid,
+    input logic [         3:0] win_done,
+    input logic [         3:0] win_nocheck,
+    input logic [         3:0] win_reord,
+    input logic [         3:0] win_unres,
+    input logic [         3:0] win_split,
+    input logic [SQ_PTR_W-1:0] sq_head_ptr,
+    input logic [SQ_PTR_W-1:0] det_sq_pos,
+    input logic [LQ_DEPTH-1:0] remove,
+    input logic                req_valid,
+    input logic [        47:0] req_addr,
+    input logic [        41:0] pa_hi_line,
+    input logic                resp_valid,
+    input logic [         1:0] resp_code,
+    input logic                hop_rd_valid,
+    input logic                hop_late_valid,
+    input logic                flush_valid,
+    input logic                squash_valid
+);
+
+    logic [LQ_DEPTH-1:0] snoop_seen;
+    logic [LQ_DEPTH-1:0] fill_seen;
+    logic [LQ_DEPTH-1:0] rpl_seen;
+    logic [LQ_DEPTH-1:0] got_lo;
+    logic [LQ_DEPTH-1:0] got_hi;
+    logic [LQ_DEPTH-1:0] split;
+    logic [         3:0] bucket0 [0:LQ_DEPTH-1];
+    logic [         3:0] bucket1 [0:LQ_DEPTH-1];
+
+    logic                own_req;
+    logic [         1:0] req_own_pipe;
+    logic [         1:0] req_half_pipe;
+    logic [LQ_IDX_W-1:0] req_idx_pipe [0:1];
+    logic [         3:0] inv_bucket;
+    logic [        11:0] inv_page_off;
+
+    assign own_req      = req_valid && !hop_rd_valid;
+    assign inv_page_off = {inv_line[5:0], 6'b000000};
+    assign inv_bucket   = `NB_BUCKET_OF(inv_page_off);
+
+    // request routing to the response two cycles later
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            req_own_pipe <= '0;
+        end else begin
+            req_own_pipe <= {req_own_pipe[0], own_req};
+        end
+        req_half_pipe   <= {req_half_pipe[0], win_split[0] && (req_addr[47:6] == pa_hi_line)};
+        req_idx_pipe[0] <= chk_ptr[LQ_IDX_W-1:0];
+        req_idx_pipe[1] <= req_idx_pipe[0];
+    end
+
+    // events since each entry was last written by a pipe
+    always_ff @(posedge clk) begin
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+            logic written;
+            logic snoop_now;
+            logic credit;
+            written   = 1'b0;
+            for (int p = 0; p < 2; p++) begin
+                if (wr_valid[p] && (wr_idx[p*LQ_IDX_W+:LQ_IDX_W] == i)) begin
+                    written    = 1'b1;
+                    split[i]   <= wr_split[p];
+                    bucket0[i] <= wr_bucket0[p*4+:4];
+                    bucket1[i] <= wr_bucket1[p*4+:4];
+                    snoop_now  = inv_valid && ((inv_bucket == wr_bucket0[p*4+:4]) ||
+                                               (wr_split[p] && (inv_bucket == wr_bucket1[p*4+:4])));
+                end
+            end
+            credit = req_own_pipe[1] && resp_valid && (resp_code == `NB_RESP_HIT) &&
+                     (req_idx_pipe[1] == i);
+            if (written) begin
+                snoop_seen[i] <= snoop_now;
+                fill_seen[i]  <= fill_valid;
+                rpl_seen[i]   <= own_req;
+                got_lo[i]     <= 1'b0;
+                got_hi[i]     <= 1'b0;
+            end else begin
+                snoop_seen[i] <= snoop_seen[i] ||
+                                 (inv_valid && ((inv_bucket == bucket0[i]) ||
+                                                (split[i] && (inv_bucket == bucket1[i]))));
+                fill_seen[i]  <= fill_seen[i] || fill_valid;
+                rpl_seen[i]   <= rpl_seen[i] || own_req;
+                got_lo[i]     <= got_lo[i] || (credit && !req_half_pipe[1]);
+                got_hi[i]     <= got_hi[i] || (credit && req_half_pipe[1]);
+            end
+        end
+    end
+
+    logic pass_ok;
+
+    always_comb begin
+        pass_ok = 1'b1;
+        for (int k = 0; k < 4; k++) begin
+            int unsigned e;
+            logic        changed;
+            logic        need;
+            e       = (chk_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
+            changed = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[e] :
+                      (filter == `NB_FILTER_NUS_NRM) ? fill_seen[e] : 1'b1;
+            need    = !win_nocheck[k] && (win_reord[k] || rpl_seen[e]) && (win_unres[k] || changed);
+            if ((k < pass_count) && win_valid[k] && !remove[e] && need &&
+                !(got_lo[e] && (!win_split[k] || got_hi[e]))) begin
+                pass_ok = 1'b0;
+            end
+        end
+    end
+
+    a_replay_before_pass :
+    assert property (@(posedge clk) disable iff (rst) pass_ok);
+
+    // Progress is counted only while the L1D answers hit, no head op uses
+    // the replay port and every squash is followed at once by its flush.
+    logic [LQ_PTR_W-1:0] chk_last;
+    logic                squash_last;
+    logic                head_ready;
+    logic                void_wait;
+    logic                rule_broken;
+    int unsigned         wait_count;
+
+    assign head_ready  = win_valid[0] && win_done[0] && (sq_head_ptr == det_sq_pos);
+    assign rule_broken = hop_rd_valid || hop_late_valid ||
+                         (req_own_pipe[1] && resp_valid && (resp_code != `NB_RESP_HIT)) ||
+                         (flush_valid != squash_last);
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            chk_last    <= '0;
+            squash_last <= 1'b0;
+            void_wait   <= 1'b0;
+            wait_count  <= 0;
+        end else begin
+            chk_last    <= chk_ptr;
+            squash_last <= squash_valid;
+            if (!head_ready || (chk_ptr != chk_last)) begin
+                wait_count <= head_ready ? 1 : 0;
+                void_wait  <= rule_broken;
+            end else begin
+                wait_count <= wait_count + 1;
+                void_wait  <= void_wait || rule_broken;
+            end
+        end
+    end
+
+    a_head_passes :
+    assert property (@(posedge clk) disable iff (rst)
+        (void_wait || rule_broken) || (wait_count <= BOUND));
+
+endmodule
+
+bind nb_lsu nb_lsu_replay_rule_sva #(
+    .LQ_DEPTH(LQ_DEPTH),
+    .SQ_PTR_W(SQ_PTR_W)
+) u_replay_rule_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .filter        (u_replay.filter),
+    .inv_valid     (s_l1ev_inv_valid),
+    .inv_line      (s_l1ev_inv_line),
+    .fill_valid    (s_l1ev_fill_valid),
+    .wr_valid      (wr_valid),
+    .wr_idx        (wr_idx),
+    .wr_split      (wr_split),
+    .wr_bucket0    (wr_bucket0),
+    .wr_bucket1    (wr_bucket1),
+    .chk_ptr       (u_replay.chk_ptr),
+    .tail_ptr      (lq_tail_ptr),
+    .pass_count    (u_replay.pass_count),
+    .win_valid     (u_replay.win_valid),
+    .win_done      (u_replay.win_done),
+    .win_nocheck   (u_replay.win_nocheck),
+    .win_reord     (u_replay.win_reord),
+    .win_unres     (u_replay.win_unres),
+    .win_split     (u_replay.win_split),
+    .sq_head_ptr   (sq_head_ptr),
+    .det_sq_pos    (u_replay.det_sq_pos),
+    .remove        (u_load_queue.remove),
+    .req_valid     (u_replay.m_rp_req_valid),
+    .req_addr      (u_replay.m_rp_req_addr),
+    .pa_hi_line    (u_replay.det_pa_hi),
+    .resp_valid    (u_replay.m_rp_resp_valid),
+    .resp_code     (u_replay.m_rp_resp_code),
+    .hop_rd_valid  (u_replay.hop_rd_valid),
+    .hop_late_valid(u_replay.hop_late_valid),
+    .flush_valid   (s_flush_valid),
+    .squash_valid  (m_squash_valid)
+);

@@ -1,0 +1,19 @@
+# ============================================================================
+# forward.sby : store queue forwarding proof
+# ============================================================================
+[options]
+mode bmc
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . --top nb_lsu_fv_forward nb_lsu_agu.v nb_lsu_store_queue.v nb_lsu_fv_forward.sv
+prep -top nb_lsu_fv_forward
+
+[files]
+rtl/include/nb_lsu_defs.vh
+rtl/nb_lsu_agu.v
+rtl/nb_lsu_store_queue.v
+formal/nb_lsu_fv_forward.sv

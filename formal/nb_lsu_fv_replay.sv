@@ -1,0 +1,564 @@
+// ============================================================================
+// nb_lsu_fv_replay.sv : replay unit proof harness with shadow queue
+// ============================================================================
+`include "nb_lsu_defs.vh"
+
+// The load queue is modelled here at four entries, so pointer arithmetic is
+// plain modulo-eight arithmetic on three-bit pointers.
+module nb_lsu_fv_replay #(
+    parameter PROGRESS = 0,
+    parameter BOUND    = 12,
+    parameter EPOCH_W  = 1
+) (
+    input logic clk,
+
+    // configuration and L1D events
+    input logic [`NB_FILTER_W-1:0] filter,
+    input logic                    inv_valid,
+    input logic [  `NB_LINE_W-1:0] inv_line,
+    input logic                    fill_valid,
+    input logic [  `NB_MSHR_W-1:0] fill_mshr,
+
+    // ROB and store queue actions
+    input logic [2:0] alloc_n,
+    input logic       store_alloc,
+    input logic [2:0] commit_n,
+    input logic       flush_req,
+    input logic [2:0] flush_at,
+    input logic       store_drain,
+
+    // load execution, one set of fields per entry
+    input logic [                 3:0] exec,
+    input logic [                 3:0] exec_nocheck,
+    input logic [                 3:0] exec_reord,
+    input logic [                 3:0] exec_unres,
+    input logic [                 3:0] exec_split,
+    input logic [4*`NB_BUCKET_W-1:0] exec_bucket0,
+    input logic [4*`NB_BUCKET_W-1:0] exec_bucket1,
+    input logic [      4*`NB_PA_W-1:0] exec_pa,
+    input logic [    4*`NB_SIZE_W-1:0] alloc_size,
+    input logic [                 3:0] alloc_signed,
+
+    // data paths the proof leaves free
+    input logic [          `NB_XLEN-1:0] val_rd_data,
+    input logic [    8*`NB_WIN_BYTES-1:0] sbr_data,
+    input logic [      `NB_WIN_BYTES-1:0] sbr_mask,
+    input logic [       `NB_RESP_W-1:0] resp_code,
+    input logic [       `NB_MSHR_W-1:0] resp_mshr,
+    input logic [    8*`NB_WIN_BYTES-1:0] resp_data,
+    input logic [`NB_SSIT_IDX_W-1:0]    det_ssit,
+    input logic [`NB_SSIT_IDX_W-1:0]    det_unres_ssit,
+
+    // head-op traffic
+    input logic                   hop_rd_valid,
+    input logic [   `NB_PA_W-1:0] hop_rd_addr,
+    input logic [`NB_RKIND_W-1:0] hop_rd_kind,
+    input logic                   hop_rd_mshr_valid,
+    input logic [ `NB_MSHR_W-1:0] hop_rd_mshr,
+    input logic                   hop_late_valid,
+    input logic [  `NB_TAG_W-1:0] hop_late_tag,
+    input logic [   `NB_XLEN-1:0] hop_late_data
+);
+
+    localparam LQ_DEPTH = 4;
+    localparam SQ_DEPTH = 4;
+    localparam IDX_W = 2;
+    localparam PTR_W = 3;
+    localparam TAG_W = `NB_TAG_W;
+    localparam BKT_W = `NB_BUCKET_W;
+    localparam PA_W = `NB_PA_W;
+    localparam LINE_W = `NB_LINE_W;
+    localparam OFF_W = `NB_LINE_OFF_W;
+
+    // ========================================================================
+    // Reset in the first cycle
+    // ========================================================================
+    logic rst;
+    logic init = 1'b1;
+
+    always_ff @(posedge clk) init <= 1'b0;
+    assign rst = init;
+
+    // ========================================================================
+    // Load and store queue pointers
+    // ========================================================================
+    logic [PTR_W-1:0] head;
+    logic [PTR_W-1:0] tail;
+    logic [PTR_W-1:0] sq_head;
+    logic [PTR_W-1:0] sq_tail;
+    logic [TAG_W-1:0] base_tag;
+    logic [PTR_W-1:0] used;
+    logic [PTR_W-1:0] sq_used;
+    logic [PTR_W-1:0] chk_ptr;
+    logic [PTR_W-1:0] checked;
+    logic [PTR_W-1:0] win_room;
+
+    assign used     = tail - head;
+    assign sq_used  = sq_tail - sq_head;
+    assign checked  = chk_ptr - head;
+    assign win_room = tail - chk_ptr;
+
+    // ========================================================================
+    // Entry state
+    // ========================================================================
+    logic [        3:0] in_queue;
+    logic [IDX_W-1:0]   head_offset [0:3];
+    logic [        3:0] gen;
+    logic [        3:0] done;
+    logic [        3:0] nocheck;
+    logic [        3:0] reord;
+    logic [        3:0] unres;
+    logic [        3:0] wrapped;
+    logic [        3:0] split;
+    logic [EPOCH_W-1:0] snoop0      [0:3];
+    logic [EPOCH_W-1:0] snoop1      [0:3];
+    logic [  BKT_W-1:0] bucket0     [0:3];
+    logic [  BKT_W-1:0] bucket1     [0:3];
+    logic [EPOCH_W-1:0] fill_stamp  [0:3];
+    logic [EPOCH_W-1:0] rpl_stamp   [0:3];
+    logic [  PTR_W-1:0] sq_pos      [0:3];
+    logic [   PA_W-1:0] pa          [0:3];
+    logic [        1:0] size        [0:3];
+    logic [        3:0] sign;
+
+    // shadow: events since execution and replay answers
+    logic [        3:0] snoop_seen;
+    logic [        3:0] fill_seen;
+    logic [        3:0] rpl_seen;
+    logic [        3:0] got_lo;
+    logic [        3:0] got_hi;
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            head_offset[i] = IDX_W'(i - head[IDX_W-1:0]);
+            in_queue[i]    = ({1'b0, head_offset[i]} < used);
+        end
+    end
+
+    // ========================================================================
+    // Unit under proof
+    // ========================================================================
+    logic [`NB_BUCKETS*EPOCH_W-1:0] snoop_epochs;
+    logic [            EPOCH_W-1:0] fill_epoch;
+    logic [            EPOCH_W-1:0] rpl_epoch;
+    logic                           any_wrap;
+    logic                           flush_valid;
+    logic [              TAG_W-1:0] flush_tag;
+    logic [              TAG_W-1:0] head_tag;
+
+    logic [                    3:0] win_valid;
+    logic [                    3:0] win_done;
+    logic [                    3:0] win_nocheck;
+    logic [                    3:0] win_reord;
+    logic [                    3:0] win_unres;
+    logic [                    3:0] win_wrapped;
+    logic [                    3:0] win_split;
+    logic [          4*EPOCH_W-1:0] win_snoop0;
+    logic [          4*EPOCH_W-1:0] win_snoop1;
+    logic [            4*BKT_W-1:0] win_bucket0;
+    logic [            4*BKT_W-1:0] win_bucket1;
+    logic [          4*EPOCH_W-1:0] win_fill;
+    logic [          4*EPOCH_W-1:0] win_rpl;
+    logic [              IDX_W-1:0] chk_idx;
+
+    logic                           rp_req_valid;
+    logic [               PA_W-1:0] rp_req_addr;
+    logic                           rp_resp_valid;
+    logic                           hop_rd_ready;
+    logic                           squash_valid;
+    logic [              TAG_W-1:0] squash_tag;
+
+    assign chk_idx  = chk_ptr[IDX_W-1:0];
+    assign head_tag = base_tag - 8'd1;
+
+    always_comb begin
+        for (int k = 0; k < 4; k++) begin
+            int unsigned e;
+            e = (chk_idx + k) % 4;
+            win_valid[k]                  = (k < win_room);
+            win_done[k]                   = done[e];
+            win_nocheck[k]                = nocheck[e];
+            win_reord[k]                  = reord[e];
+            win_unres[k]                  = unres[e];
+            win_wrapped[k]                = wrapped[e];
+            win_split[k]                  = split[e];
+            win_snoop0[k*EPOCH_W+:EPOCH_W] = snoop0[e];
+            win_snoop1[k*EPOCH_W+:EPOCH_W] = snoop1[e];
+            win_bucket0[k*BKT_W+:BKT_W]   = bucket0[e];
+            win_bucket1[k*BKT_W+:BKT_W]   = bucket1[e];
+            win_fill[k*EPOCH_W+:EPOCH_W]  = fill_stamp[e];
+            win_rpl[k*EPOCH_W+:EPOCH_W]   = rpl_stamp[e];
+        end
+    end
+
+    nb_lsu_replay #(
+        .LQ_DEPTH(LQ_DEPTH),
+        .SQ_DEPTH(SQ_DEPTH),
+        .EPOCH_W (EPOCH_W)
+    ) u_replay (
+        .clk                (clk),
+        .rst                (rst),
+        .filter             (filter),
+        .s_ev_inv_valid     (inv_valid),
+        .s_ev_inv_line      (inv_line),
+        .s_ev_fill_valid    (fill_valid),
+        .s_ev_fill_mshr     (fill_mshr),
+        .snoop_epochs       (snoop_epochs),
+        .fill_epoch         (fill_epoch),
+        .rpl_epoch          (rpl_epoch),
+        .snoop_wrap         (),
+        .fill_wrap          (),
+        .rpl_wrap           (),
+        .any_wrap           (any_wrap),
+        .lq_head_ptr        (head),
+        .lq_tail_ptr        (tail),
+        .sq_head_ptr        (sq_head),
+        .head_tag           (head_tag),
+        .flush_valid        (flush_valid),
+        .flush_tag          (flush_tag),
+        .chk_ptr            (chk_ptr),
+        .win_valid          (win_valid),
+        .win_done           (win_done),
+        .win_nocheck        (win_nocheck),
+        .win_reord          (win_reord),
+        .win_unres          (win_unres),
+        .win_wrapped        (win_wrapped),
+        .win_split          (win_split),
+        .win_snoop0         (win_snoop0),
+        .win_snoop1         (win_snoop1),
+        .win_bucket0        (win_bucket0),
+        .win_bucket1        (win_bucket1),
+        .win_fill           (win_fill),
+        .win_rpl            (win_rpl),
+        .det_tag            (base_tag + TAG_W'(checked)),
+        .det_pa             (pa[chk_idx]),
+        .det_pa_hi          (pa[chk_idx][PA_W-1:OFF_W] + 1'b1),
+        .det_size           (size[chk_idx]),
+        .det_signed         (sign[chk_idx]),
+        .det_sq_pos         (sq_pos[chk_idx]),
+        .det_ssit           (det_ssit),
+        .det_unres_ssit     (det_unres_ssit),
+        .val_rd_en          (),
+        .val_rd_idx         (),
+        .val_rd_data        (val_rd_data),
+        .sbr_valid          (),
+        .sbr_line           (),
+        .sbr_dw             (),
+        .sbr_data           (sbr_data),
+        .sbr_mask           (sbr_mask),
+        .m_rp_req_valid     (rp_req_valid),
+        .m_rp_req_addr      (rp_req_addr),
+        .m_rp_req_kind      (),
+        .m_rp_req_mshr_valid(),
+        .m_rp_req_mshr      (),
+        .m_rp_resp_valid    (rp_resp_valid),
+        .m_rp_resp_code     (resp_code),
+        .m_rp_resp_mshr     (resp_mshr),
+        .m_rp_resp_data     (resp_data),
+        .hop_rd_valid       (hop_rd_valid),
+        .hop_rd_ready       (hop_rd_ready),
+        .hop_rd_addr        (hop_rd_addr),
+        .hop_rd_kind        (hop_rd_kind),
+        .hop_rd_mshr_valid  (hop_rd_mshr_valid),
+        .hop_rd_mshr        (hop_rd_mshr),
+        .hop_resp_valid     (),
+        .hop_resp_code      (),
+        .hop_resp_mshr      (),
+        .hop_resp_data      (),
+        .hop_late_valid     (hop_late_valid),
+        .hop_late_tag       (hop_late_tag),
+        .hop_late_data      (hop_late_data),
+        .m_late_valid       (),
+        .m_late_tag         (),
+        .m_late_data        (),
+        .m_squash_valid     (squash_valid),
+        .m_squash_tag       (squash_tag),
+        .train_valid        (),
+        .train_load_ssit    (),
+        .train_store_ssit   (),
+        .cnt_replay         (),
+        .cnt_squash_unres   (),
+        .cnt_squash_epoch   (),
+        .cnt_squash_both    (),
+        .cnt_squash_other   ()
+    );
+
+    // ========================================================================
+    // ROB and store queue rules
+    // ========================================================================
+    logic             squash_pending;
+    logic [TAG_W-1:0] squash_pending_tag;
+    logic [PTR_W-1:0] squash_offset;
+    logic             squash_last;
+    logic [PTR_W-1:0] alloc_count;
+    logic [PTR_W-1:0] commit_count;
+    logic             store_take;
+    logic             drain_take;
+
+    assign flush_valid   = PROGRESS ? squash_last : flush_req;
+    assign squash_offset = PTR_W'(squash_pending_tag - base_tag);
+    assign flush_tag     = base_tag + TAG_W'(flush_at);
+    assign alloc_count   = flush_valid ? 3'd0 : alloc_n;
+    assign commit_count  = commit_n;
+    assign store_take    = store_alloc && !flush_valid && (sq_used < 3'd4);
+
+    // the oldest load bounds the store queue head
+    assign drain_take    = store_drain && (sq_head != sq_tail) &&
+                           !((used != 3'd0) && (sq_head == sq_pos[head[IDX_W-1:0]]));
+
+    always_comb begin
+        assume (alloc_n <= 3'd4);
+        assume (alloc_n <= 3'd4 - used);
+        assume (commit_n <= checked);
+        assume (!flush_valid || (flush_at <= used));
+
+        // the flush that answers a squash is at the next younger tag or older
+        assume (!(flush_valid && squash_pending) || (flush_at <= squash_offset + 3'd1));
+
+        // Values only decide match or mismatch, so the datapath is kept
+        // narrow to help the solver.
+        assume (resp_data == '0);
+        assume (sbr_mask == '0);
+        assume (val_rd_data[`NB_XLEN-1:1] == '0);
+        assume (inv_line[`NB_LINE_W-1:1] == '0);
+        assume (exec_bucket0[3:1] == '0 && exec_bucket0[7:5] == '0 &&
+                exec_bucket0[11:9] == '0 && exec_bucket0[15:13] == '0);
+        assume (exec_bucket1[3:1] == '0 && exec_bucket1[7:5] == '0 &&
+                exec_bucket1[11:9] == '0 && exec_bucket1[15:13] == '0);
+        assume (hop_rd_addr == '0);
+        assume (hop_late_data == '0);
+        assume (resp_mshr[`NB_MSHR_W-1:1] == '0);
+        assume (fill_mshr[`NB_MSHR_W-1:1] == '0);
+        for (int i = 0; i < 4; i++) begin
+            assume (exec_pa[i*PA_W+8+:PA_W-8] == '0);
+        end
+
+        assume (!(flush_valid && (commit_n != 3'd0)) || (flush_at >= commit_n));
+
+        if (PROGRESS) begin
+            assume (!flush_valid || (flush_at == squash_offset + 3'd1));
+            assume (!hop_rd_valid);
+            assume (!hop_late_valid);
+            assume (resp_code == `NB_RESP_HIT);
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            squash_pending <= 1'b0;
+            squash_last    <= 1'b0;
+        end else begin
+            squash_last <= squash_valid;
+            if (squash_valid) begin
+                squash_pending     <= 1'b1;
+                squash_pending_tag <= squash_tag;
+            end else if (flush_valid) begin
+                squash_pending <= 1'b0;
+            end
+        end
+    end
+
+    // ========================================================================
+    // L1D replay port: every request is answered two cycles later
+    // ========================================================================
+    logic             own_req;
+    logic             req1_valid;
+    logic             req1_own;
+    logic [IDX_W-1:0] req1_idx;
+    logic             req1_gen;
+    logic             req1_half;
+    logic             req2_valid;
+    logic             req2_own;
+    logic [IDX_W-1:0] req2_idx;
+    logic             req2_gen;
+    logic             req2_half;
+
+    assign own_req       = rp_req_valid && !hop_rd_valid;
+    assign rp_resp_valid = req2_valid;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            req1_valid <= 1'b0;
+            req2_valid <= 1'b0;
+        end else begin
+            req1_valid <= rp_req_valid;
+            req2_valid <= req1_valid;
+        end
+        req1_own  <= own_req;
+        req1_idx  <= chk_idx;
+        req1_gen  <= gen[chk_idx];
+        req1_half <= split[chk_idx] &&
+                     (rp_req_addr[PA_W-1:OFF_W] == pa[chk_idx][PA_W-1:OFF_W] + 1'b1);
+        req2_own  <= req1_own;
+        req2_idx  <= req1_idx;
+        req2_gen  <= req1_gen;
+        req2_half <= req1_half;
+    end
+
+    // ========================================================================
+    // Queue and entry updates
+    // ========================================================================
+    logic [BKT_W-1:0] inv_bucket;
+    logic [     11:0] inv_page_off;
+    logic [      3:0] removed;
+    logic [      3:0] alloc_hit;
+    logic [      3:0] commit_hit;
+    logic [      3:0] exec_hit;
+    logic             resp_credit;
+
+    assign inv_page_off = {inv_line[5:0], 6'b000000};
+    assign inv_bucket   = `NB_BUCKET_OF(inv_page_off);
+    assign resp_credit  = req2_valid && req2_own && (resp_code == `NB_RESP_HIT) &&
+                          (gen[req2_idx] == req2_gen) && in_queue[req2_idx] && done[req2_idx];
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic [IDX_W-1:0] tail_offset;
+            tail_offset   = IDX_W'(i - tail[IDX_W-1:0]);
+            removed[i]    = flush_valid && in_queue[i] && ({1'b0, head_offset[i]} >= flush_at);
+            commit_hit[i] = in_queue[i] && ({1'b0, head_offset[i]} < commit_count);
+            alloc_hit[i]  = ({1'b0, tail_offset} < alloc_count);
+            exec_hit[i]   = exec[i] && in_queue[i] && !done[i];
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            head     <= '0;
+            tail     <= '0;
+            sq_head  <= '0;
+            sq_tail  <= '0;
+            base_tag <= '0;
+            gen      <= '0;
+            done     <= '0;
+        end else begin
+            head     <= head + commit_count;
+            base_tag <= base_tag + TAG_W'(commit_count);
+            tail     <= flush_valid ? head + flush_at : tail + alloc_count;
+            sq_head  <= sq_head + PTR_W'(drain_take);
+            if (flush_valid && (flush_at < used)) begin
+                sq_tail <= sq_pos[(head[IDX_W-1:0] + flush_at[IDX_W-1:0]) % 4];
+            end else begin
+                sq_tail <= sq_tail + PTR_W'(store_take);
+            end
+
+            for (int i = 0; i < 4; i++) begin
+                if (alloc_hit[i]) begin
+                    gen[i]    <= ~gen[i];
+                    done[i]   <= 1'b0;
+                    sq_pos[i] <= sq_tail + PTR_W'(store_take);
+                    size[i]   <= alloc_size[i*2+:2];
+                    sign[i]   <= alloc_signed[i];
+                end else if (exec_hit[i]) begin
+                    done[i] <= 1'b1;
+                end
+            end
+        end
+
+        for (int i = 0; i < 4; i++) begin
+            logic [BKT_W-1:0] b0;
+            logic [BKT_W-1:0] b1;
+            b0 = exec_bucket0[i*BKT_W+:BKT_W];
+            b1 = exec_bucket1[i*BKT_W+:BKT_W];
+            if (exec_hit[i]) begin
+                nocheck[i]    <= exec_nocheck[i];
+                reord[i]      <= exec_reord[i];
+                unres[i]      <= exec_unres[i];
+                split[i]      <= exec_split[i];
+                bucket0[i]    <= b0;
+                bucket1[i]    <= b1;
+                pa[i]         <= exec_pa[i*PA_W+:PA_W];
+                snoop0[i]     <= snoop_epochs[b0*EPOCH_W+:EPOCH_W];
+                snoop1[i]     <= snoop_epochs[b1*EPOCH_W+:EPOCH_W];
+                fill_stamp[i] <= fill_epoch;
+                rpl_stamp[i]  <= rpl_epoch;
+                wrapped[i]    <= any_wrap;
+                snoop_seen[i] <= inv_valid && ((inv_bucket == b0) ||
+                                               (exec_split[i] && (inv_bucket == b1)));
+                fill_seen[i]  <= fill_valid;
+                rpl_seen[i]   <= own_req;
+                got_lo[i]     <= 1'b0;
+                got_hi[i]     <= 1'b0;
+            end else begin
+                wrapped[i]    <= wrapped[i] || (done[i] && any_wrap);
+                snoop_seen[i] <= snoop_seen[i] ||
+                                 (inv_valid && ((inv_bucket == bucket0[i]) ||
+                                                (split[i] && (inv_bucket == bucket1[i]))));
+                fill_seen[i]  <= fill_seen[i] || fill_valid;
+                rpl_seen[i]   <= rpl_seen[i] || own_req;
+                if (resp_credit && (req2_idx == i)) begin
+                    got_lo[i] <= got_lo[i] || !req2_half;
+                    got_hi[i] <= got_hi[i] || req2_half;
+                end
+            end
+        end
+    end
+
+    // ========================================================================
+    // Property: no reordered load passes unreplayed
+    // ========================================================================
+    logic [2:0] pass_count;
+    logic [3:0] passing;
+    logic [3:0] need;
+    logic [3:0] replayed;
+
+    assign pass_count = u_replay.pass_count;
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic [IDX_W-1:0] chk_offset;
+            logic             changed;
+            chk_offset  = IDX_W'(i - chk_idx);
+            passing[i]  = ({1'b0, chk_offset} < pass_count) && ({1'b0, chk_offset} < win_room) &&
+                          !removed[i];
+            changed     = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[i] :
+                          (filter == `NB_FILTER_NUS_NRM) ? fill_seen[i] : 1'b1;
+            need[i]     = !nocheck[i] && (reord[i] || rpl_seen[i]) && (unres[i] || changed);
+            replayed[i] = got_lo[i] && (!split[i] || got_hi[i]);
+        end
+    end
+
+    generate
+        if (!PROGRESS) begin : g_safety
+            always_comb begin
+                if (!rst) begin
+                    for (int i = 0; i < 4; i++) begin
+                        assert (!(passing[i] && need[i]) || replayed[i]);
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    // ========================================================================
+    // Property: the entry at chk_ptr passes within BOUND cycles
+    // ========================================================================
+    logic [PTR_W-1:0] chk_last;
+    logic [      4:0] wait_count;
+    logic             head_ready;
+
+    assign head_ready = win_valid[0] && done[chk_idx] && (sq_head == sq_pos[chk_idx]);
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            chk_last   <= '0;
+            wait_count <= '0;
+        end else begin
+            chk_last <= chk_ptr;
+            if (!head_ready || (chk_ptr != chk_last)) begin
+                wait_count <= head_ready ? 5'd1 : 5'd0;
+            end else if (wait_count != 5'd31) begin
+                wait_count <= wait_count + 5'd1;
+            end
+        end
+    end
+
+    generate
+        if (PROGRESS) begin : g_progress
+            always_comb begin
+                if (!rst) assert (wait_count <= BOUND);
+            end
+        end
+    endgenerate
+
+endmodule

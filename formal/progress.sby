@@ -1,0 +1,18 @@
+# ============================================================================
+# progress.sby : check pointer progress bound proof
+# ============================================================================
+[options]
+mode bmc
+depth 24
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . --top nb_lsu_fv_replay -G PROGRESS=1 -G BOUND=7 nb_lsu_replay.v nb_lsu_fv_replay.sv
+prep -top nb_lsu_fv_replay
+
+[files]
+rtl/include/nb_lsu_defs.vh
+rtl/nb_lsu_replay.v
+formal/nb_lsu_fv_replay.sv

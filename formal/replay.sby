@@ -1,0 +1,18 @@
+# ============================================================================
+# replay.sby : replay before commit proof
+# ============================================================================
+[options]
+mode bmc
+depth 20
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . --top nb_lsu_fv_replay -G PROGRESS=0 nb_lsu_replay.v nb_lsu_fv_replay.sv
+prep -top nb_lsu_fv_replay
+
+[files]
+rtl/include/nb_lsu_defs.vh
+rtl/nb_lsu_replay.v
+formal/nb_lsu_fv_replay.sv
