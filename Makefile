@@ -46,7 +46,7 @@ VL_IDS     := $(addprefix vl.,$(VL_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
-.PHONY: all lint test regress single progs elab model synth clean tool-versions
+.PHONY: all lint test regress single progs elab model formal synth clean tool-versions
 
 all: lint elab test
 
@@ -166,6 +166,20 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
 	  timeout 300 $(BUILD)/model/$$n || exit 1; \
 	done
+
+# ----------------------------------------------------------------------------
+# Formal proofs at four-entry queues
+# ----------------------------------------------------------------------------
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal: $(addprefix $(BUILD)/formal/,$(addsuffix .done,$(FORMAL_JOBS)))
+	@echo "formal: $(words $(FORMAL_JOBS)) proofs pass"
+
+$(BUILD)/formal/%.done: formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1 || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
+	@grep -q 'DONE (PASS, rc=0)' $(BUILD)/formal/$*.log || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
+	@touch $@
 
 # ----------------------------------------------------------------------------
 # Synthesis of the full-size design at the slow corner (outside CI)
