@@ -67,7 +67,7 @@ The findings of the first review are listed below.
      - A counter wraps in the cycle a load in L1 stamps it, and after a full period the stamp reads unchanged.
      - Ordering violation (rare)
      - Stages L1 to L3 record a wrap of the counters they stamped and set the flag when L3 writes the entry.
-     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters. The formal property is not yet written.
+     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters, ``make formal`` replay proof with one-bit epochs (bounded, depth 20).
    * - DR-09
      - A load searching in the cycle an older store resolves in S2 sees it unresolved, so half the loads replay.
      - Target missed
@@ -82,7 +82,7 @@ The findings of the first review are listed below.
      - The L3 stage with a 64-entry select and a 64:1 data mux needs about 3.3 ns.
      - Timing failure
      - Group winners of eight in L2, final select of eight in L3.
-     - Built so in the store queue. ``make synth`` is not yet run.
+     - ``make synth``: every path meets 2,778 ps by the layout estimate (worst +128 ps). With ideal clocks and unbuffered fan-out the worst search-stage path is -255 ps, from the flush compare ahead of the group select (known issue KW-9).
    * - DR-12
      - Eight SB entries held eight cycles each give one store per cycle with no slack.
      - Target missed
