@@ -195,3 +195,4 @@ tool-versions:
 
 clean:
 	rm -rf $(BUILD)
+include dv/mutants/mutants.mk

@@ -611,6 +611,7 @@ module tb_store_buffer;
             `NB_RKIND_LOCKED: begin
                 touch(l);
                 if (lock_valid) fail("locked read while a lock is held");
+                if (hop_rd_mshr_valid) fail("locked read names an MSHR to collect");
                 if ($urandom_range(99) < p_rd_retry) begin
                     code = `NB_RESP_RETRY;
                 end else if (resident[l]) begin
