@@ -42,9 +42,11 @@ project.
        loads, but on random traffic with unresolved stores, not on the target
        workloads.
    * - NB-5
-     - Coverage, formal and mutant targets in CI
-     - Formal properties are being written under ``formal/``. Coverage and the
-       mutant table are not started.
+     - Unbounded proofs of forwarding, the replay rule and head progress
+     - ``make formal`` proves load queue order by induction and checks the
+       other three properties to depths 8, 20 and 24 only. Induction did not
+       close without invariants that exclude unreachable parked-store and
+       replay-engine states.
    * - NB-6
      - ``make pnr``
      - Not started. The load queue, store queue, predictor and store buffer
