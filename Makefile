@@ -46,7 +46,7 @@ VL_IDS     := $(addprefix vl.,$(VL_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
-.PHONY: all lint test regress single progs elab model formal synth clean tool-versions
+.PHONY: all lint test regress single progs elab model formal synth clean tool-versions coverage
 
 all: lint elab test
 
@@ -196,3 +196,4 @@ tool-versions:
 clean:
 	rm -rf $(BUILD)
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk

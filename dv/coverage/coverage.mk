@@ -1,0 +1,71 @@
+# ============================================================================
+# coverage.mk : line and branch coverage of the RTL
+# ============================================================================
+
+COV_MK     := $(lastword $(MAKEFILE_LIST))
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+
+COV_DIR    := $(BUILD)/coverage
+COV_BIN    := $(COV_DIR)/obj/Vtb
+COV_VLT    := dv/coverage/coverage.vlt
+COV_EXCL   := dv/coverage/exclusions.txt
+COV_KNOWN  := doc/known_issues.rst
+COV_TARGET := 90
+
+# Regression's top-level tests as name.mode.seed. The random start state is
+# left out because only the simulator's own two-state option provides it.
+COV_TESTS   = $(filter-out random_state.%,$(TOP_TESTS)) $(VL_TESTS)
+COV_DATA    = $(addprefix $(COV_DIR)/run/,$(addsuffix .dat,$(COV_TESTS)))
+
+COV_SOURCES := $(wildcard rtl/*.v rtl/include/* syn/models/*.v dv/tb/*.sv dv/tb/*.svh \
+                 dv/tb/*/*.svh dv/sva/*.sv) $(COV_VLT)
+
+cov_field   = $(word $(2),$(subst ., ,$(1)))
+
+.PHONY: coverage
+
+# ----------------------------------------------------------------------------
+# Instrumented top-level testbench
+# ----------------------------------------------------------------------------
+$(COV_BIN): $(COV_SOURCES)
+	@mkdir -p $(COV_DIR)/obj
+	verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+	  -j $(JOBS) -CFLAGS -O1 --top-module tb -Mdir $(COV_DIR)/obj \
+	  -f dv/tb/tb.f $(COV_VLT) $(sort $(wildcard dv/sva/*.sv)) -o Vtb \
+	  > $(COV_DIR)/build.log 2>&1 || { tail -40 $(COV_DIR)/build.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# One run per test
+# ----------------------------------------------------------------------------
+# A run that fails leaves no data file behind, so the merge step sees it.
+$(COV_DIR)/run/%.dat: $(COV_BIN)
+	@mkdir -p $(COV_DIR)/run
+	@rm -f $@
+	@rc=0; $(COV_BIN) +TEST=$(call cov_field,$*,1) +MODE=$(call cov_field,$*,2) \
+	   +verilator+seed+$(call cov_field,$*,3) +verilator+coverage+file+$@.part \
+	   > $(COV_DIR)/run/$*.log 2>&1 || rc=$$?; \
+	 if [ $$rc -eq 0 ] && grep -q '^PASS' $(COV_DIR)/run/$*.log; then \
+	   mv $@.part $@; echo "PASS $*"; \
+	 else \
+	   rm -f $@.part; echo "FAIL $* (see $(COV_DIR)/run/$*.log)"; exit 1; \
+	 fi
+
+# ----------------------------------------------------------------------------
+# Merge and report
+# ----------------------------------------------------------------------------
+coverage: $(COV_BIN)
+	@test -n "$(strip $(COV_TESTS))" || { echo "coverage: no tests listed"; exit 1; }
+	@rm -rf $(COV_DIR)/run
+	@$(MAKE) --no-print-directory -f $(COV_MK) -k -j$(JOBS) BUILD=$(BUILD) $(COV_DATA) || true
+	@missing=0; for f in $(COV_DATA); do [ -f $$f ] || missing=$$((missing + 1)); done; \
+	 test $$missing -eq 0 || { echo "coverage: $$missing of $(words $(COV_DATA)) runs failed"; exit 1; }
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)
+	@rc=0; python3 dv/coverage/cov_summary.py $(COV_DIR)/merged.dat --files 'rtl/*.v' \
+	   --exclude $(COV_EXCL) --target $(COV_TARGET) --missed $(COV_DIR)/missed.txt || rc=$$?; \
+	 if [ $$rc -eq 2 ] && grep -q 'coverage below $(COV_TARGET)%' $(COV_KNOWN); then \
+	   echo "coverage: below $(COV_TARGET)%, listed in $(COV_KNOWN)"; \
+	 elif [ $$rc -ne 0 ]; then \
+	   echo "coverage: FAIL"; exit 1; \
+	 fi
+	@echo "Unhit points: $(COV_DIR)/missed.txt"

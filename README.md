@@ -45,6 +45,7 @@ structure is searched by a store address or a snoop address. The memory model
 | `make model` | Murphi protocol models (needs the rumur package) |
 | `make formal` | SymbiYosys proofs at four-entry queues |
 | `make mutants` | Thirty one-line RTL faults against the unit tests |
+| `make coverage` | Line and branch coverage of the RTL from the top-level tests |
 | `make synth` | Synthesis of the full-size design at 360 MHz |
 | `make progs` | Build the test programs and check their traces |
 
@@ -71,6 +72,7 @@ replay rates) are not measured yet and are listed in `doc/known_issues.rst`.
 | Formal, load queue program order at four entries | proved (k-induction) | `make formal` |
 | Formal, forwarding, replay rule and head progress at four entries | bounded, depths 8, 20 and 24 | `make formal` |
 | Mutants, thirty one-line faults across the units | 30 of 30 killed | `make mutants` |
+| RTL line and branch coverage, top-level tests in Verilator | lines 99.7%, branches 98.5% (1,879 lines and 661 branches carry points) | `make coverage` |
 | Synthesis at 360 MHz, ASAP7 slow corner: cells | 391,029 (73,949 registers, 2 macros) | `make synth` |
 | Synthesis: area | 56,123 um2 | `make synth` |
 | Synthesis: worst setup slack, ideal clock and fan-out wires | -358 ps (flush age compares from `s_head_tag`) | `make synth` |
