@@ -9,11 +9,13 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top nb_lsu_fv_forward nb_lsu_agu.v nb_lsu_store_queue.v nb_lsu_fv_forward.sv
+read_slang -I . --top nb_lsu_fv_forward nb_lsu_agu.v nb_lsu_store_queue.v nb_lsu_sq_address_pipe.v nb_lsu_sq_search.v nb_lsu_fv_forward.sv
 prep -top nb_lsu_fv_forward
 
 [files]
 rtl/include/nb_lsu_defs.vh
 rtl/nb_lsu_agu.v
 rtl/nb_lsu_store_queue.v
+rtl/nb_lsu_sq_address_pipe.v
+rtl/nb_lsu_sq_search.v
 formal/nb_lsu_fv_forward.sv

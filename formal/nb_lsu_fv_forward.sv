@@ -338,19 +338,23 @@ module nb_lsu_fv_forward (
                            !(u_store_queue.hi_ok_reg[i] || u_store_queue.hi_park_reg[i])) &&
                           (!(u_store_queue.lo_ok_reg[i] || u_store_queue.hi_ok_reg[i] ||
                              u_store_queue.lo_park_reg[i] || u_store_queue.hi_park_reg[i] ||
-                             (u_store_queue.s2_valid_reg && (u_store_queue.s2_idx_reg == i) &&
+                             (u_store_queue.u_address_pipe.s2_valid_reg &&
+                              (u_store_queue.u_address_pipe.s2_idx_reg == i) &&
                               u_store_queue.valid_reg[i])) ||
                            ((lo_mask[i] == span[63:0]) && (hi_mask[i] == span[127:64])));
         end
         if (!rst) begin
-            assert (!u_store_queue.rei_valid_reg || !u_store_queue.rei_hi_reg ||
-                    u_store_queue.split_reg[u_store_queue.rei_idx_reg]);
-            assert (!u_store_queue.s1_valid_reg || !u_store_queue.s1_hi_reg ||
-                    !u_store_queue.valid_reg[u_store_queue.s1_idx_reg] ||
-                    u_store_queue.split_reg[u_store_queue.s1_idx_reg]);
-            assert (!u_store_queue.s2_valid_reg || !u_store_queue.s2_hi_reg ||
-                    !u_store_queue.valid_reg[u_store_queue.s2_idx_reg] ||
-                    u_store_queue.split_reg[u_store_queue.s2_idx_reg]);
+            assert (!u_store_queue.u_address_pipe.rei_valid_reg ||
+                    !u_store_queue.u_address_pipe.rei_hi_reg ||
+                    u_store_queue.split_reg[u_store_queue.u_address_pipe.rei_idx_reg]);
+            assert (!u_store_queue.u_address_pipe.s1_valid_reg ||
+                    !u_store_queue.u_address_pipe.s1_hi_reg ||
+                    !u_store_queue.valid_reg[u_store_queue.u_address_pipe.s1_idx_reg] ||
+                    u_store_queue.split_reg[u_store_queue.u_address_pipe.s1_idx_reg]);
+            assert (!u_store_queue.u_address_pipe.s2_valid_reg ||
+                    !u_store_queue.u_address_pipe.s2_hi_reg ||
+                    !u_store_queue.valid_reg[u_store_queue.u_address_pipe.s2_idx_reg] ||
+                    u_store_queue.split_reg[u_store_queue.u_address_pipe.s2_idx_reg]);
             assert (used <= 3'd4);
             assert (PTR_W'(cmt_ptr - head_ptr) <= used);
             assert (&entry_ok);

@@ -1,5 +1,5 @@
 // ============================================================================
-// nb_lsu_store_queue.v : store queue, store-address pipe and search
+// nb_lsu_store_queue.v : store queue entries, commit and drain
 // ============================================================================
 `include "nb_lsu_defs.vh"
 
@@ -30,11 +30,7 @@ module nb_lsu_store_queue #(
     output wire [       `NB_VA_W-1:0] m_tlb_req_vaddr,
     output wire                       m_tlb_req_store,
     input  wire                       m_tlb_resp_hit,
-    // verilator lint_off UNUSEDSIGNAL
-    // The line offset of a store is taken from its VA, so the low PA bits
-    // are not used.
     input  wire [       `NB_PA_W-1:0] m_tlb_resp_paddr,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire [`NB_TLB_FAULT_W-1:0] m_tlb_resp_fault,
     input  wire                       m_tlb_resp_io,
     input  wire                       walk_done,
@@ -64,11 +60,7 @@ module nb_lsu_store_queue #(
     input  wire [                 1:0] srch_valid,
     input  wire [    2*`NB_LINE_W-1:0] srch_line,
     input  wire [2*`NB_LINE_BYTES-1:0] srch_mask,
-    // verilator lint_off UNUSEDSIGNAL
-    // A covering store is at most seven bytes below the load, so only the
-    // offset within a doubleword sets the forward shift.
     input  wire [2*`NB_LINE_OFF_W-1:0] srch_off,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire [      2*SQ_PTR_W-1:0] srch_sq_pos,
     output wire [                 1:0] srch_fwd,
     output wire [      2*`NB_XLEN-1:0] srch_data,
@@ -119,7 +111,6 @@ module nb_lsu_store_queue #(
     // ========================================================================
     localparam XLEN = `NB_XLEN;
     localparam VA_W = `NB_VA_W;
-    localparam PA_W = `NB_PA_W;
     localparam TAG_W = `NB_TAG_W;
     localparam OP_W = `NB_OP_W;
     localparam SIZE_W = `NB_SIZE_W;
@@ -127,13 +118,7 @@ module nb_lsu_store_queue #(
     localparam LINE_W = `NB_LINE_W;
     localparam OFF_W = `NB_LINE_OFF_W;
     localparam LINE_BYTES = `NB_LINE_BYTES;
-    localparam CAUSE_W = `NB_CAUSE_W;
-    localparam CANON_MSB = 47;
 
-    localparam GROUP = 8;
-    localparam GROUP_W = 3;
-    localparam NUM_GROUPS = (SQ_DEPTH + GROUP - 1) / GROUP;
-    localparam NUM_SLOTS = NUM_GROUPS * GROUP;
     localparam CMT_WIN = 8;
 
     localparam [SQ_IDX_W+1:0] DEPTH_SUM = SQ_DEPTH[SQ_IDX_W+1:0];
@@ -246,278 +231,101 @@ module nb_lsu_store_queue #(
     assign flush_keep = keep_count;
 
     // ========================================================================
-    // Store-address pipe, S0: issue and address add
+    // Store-address pipe
     // ========================================================================
-    reg                   sta_ready_reg;
-    reg                   std_ready_reg;
-
     wire [      OP_W-1:0] s0_op;
-    wire                  s0_fire;
-    wire                  s0_live;
-    wire                  s0_atomic;
-    wire                  s0_cross;
-    wire [      VA_W-1:0] s0_va;
-    wire                  s0_line_cross;
-    wire [LINE_BYTES-1:0] s0_mask_lo;
-    wire [LINE_BYTES-1:0] s0_mask_hi;
-    wire                  s0_misaligned;
+    wire [    SIZE_W-1:0] s0_size;
+    wire [  SQ_IDX_W-1:0] rei_idx;
+    wire [     TAG_W-1:0] rei_tag;
+    wire [      VA_W-1:0] rei_va_lo;
 
-    // translation stage of the same unit, used in S2
-    reg                   s2_valid_reg;
-    reg                   s2_hi_reg;
-    reg  [  SQ_IDX_W-1:0] s2_idx_reg;
-    reg  [     TAG_W-1:0] s2_tag_reg;
-    reg  [      VA_W-1:0] s2_va_reg;
-    reg                   s2_misaligned_reg;
-    reg                   s2_noncanon_reg;
-    wire                  xl_fault;
-    wire [   CAUSE_W-1:0] xl_cause;
+    wire                  rei_next;
+    wire [  SQ_DEPTH-1:0] rei_one;
+    wire [  SQ_DEPTH-1:0] rei_lo_cand;
 
-    // S1 forms the second-half address and checks the canonical form of
-    // every request, re-issues included, so these two add-stage results are
-    // not used here.
-    // verilator lint_off UNUSEDSIGNAL
-    wire [      VA_W-1:0] s0_va_hi;
-    wire                  s0_noncanon;
-    // verilator lint_on UNUSEDSIGNAL
+    wire                  s1_write;
+    wire [  SQ_IDX_W-1:0] s1_idx;
+    wire                  s1_split;
+    wire [      VA_W-1:0] s1_va;
+    wire [LINE_BYTES-1:0] s1_mask_lo;
+    wire [LINE_BYTES-1:0] s1_mask_hi;
 
-    nb_lsu_agu u_agu (
-        .base         (s_sta_base),
-        .offset       (s_sta_offset),
-        .size         (size_reg[s_sta_sq_idx]),
-        .atomic       (s0_atomic),
-        .store        (1'b1),
-        .va           (s0_va),
-        .va_hi        (s0_va_hi),
-        .line_cross   (s0_line_cross),
-        .mask_lo      (s0_mask_lo),
-        .mask_hi      (s0_mask_hi),
-        .misaligned   (s0_misaligned),
-        .noncanon     (s0_noncanon),
-        .xl_store     (1'b1),
-        .xl_misaligned(s2_misaligned_reg),
-        .xl_noncanon  (s2_noncanon_reg),
-        .tlb_hit      (m_tlb_resp_hit),
-        .tlb_fault    (m_tlb_resp_fault),
-        .xl_fault     (xl_fault),
-        .xl_cause     (xl_cause)
-    );
+    wire [    LINE_W-1:0] s2_line;
+    wire [  SQ_DEPTH-1:0] s2_hit_lo;
+    wire [  SQ_DEPTH-1:0] s2_hit_hi;
+    wire [  SQ_DEPTH-1:0] s2_fault;
+    wire [  SQ_DEPTH-1:0] s2_defer;
+    wire [  SQ_DEPTH-1:0] s2_miss_lo;
+    wire [  SQ_DEPTH-1:0] s2_miss_hi;
+    wire [  SQ_DEPTH-1:0] s2_resolves;
 
     assign s0_op     = op_reg[s_sta_sq_idx];
-    assign s0_fire   = s_sta_valid & sta_ready_reg;
-    assign s0_live   = s0_fire & ~(flush_valid & younger_eq(s_sta_tag, flush_tag, head_tag));
-    assign s0_atomic = (s0_op == `NB_OP_SC) | (s0_op == `NB_OP_AMO);
+    assign s0_size   = size_reg[s_sta_sq_idx];
+    assign rei_tag   = tag_reg[rei_idx];
+    assign rei_va_lo = va_reg[rei_idx];
 
-    // a misaligned atomic faults on its first half and is never split
-    assign s0_cross  = s0_line_cross & ~s0_misaligned;
-
-    // ========================================================================
-    // Re-issue of stores parked on a DTLB miss
-    // ========================================================================
-    reg  [SQ_DEPTH-1:0] rei_cand;
-    reg  [SQ_DEPTH-1:0] rei_lo_cand;
-    reg  [SQ_DEPTH-1:0] rei_upper;
-    reg  [SQ_DEPTH-1:0] rei_one;
-    reg  [SQ_IDX_W-1:0] rei_pick;
-    reg                 rei_pick_hi;
-    wire                rei_next;
-
-    reg                 rei_valid_reg;
-    reg                 rei_hi_reg;
-    reg  [SQ_IDX_W-1:0] rei_idx_reg;
-
-    // oldest candidate from the head first, as a one-hot vector
-    always @* begin : b_rei_pick
-        integer                ri;
-        reg                    seen_upper;
-        reg                    seen_any;
-        reg     [SQ_DEPTH-1:0] first_upper;
-        reg     [SQ_DEPTH-1:0] first_any;
-
-        seen_upper = 1'b0;
-        seen_any   = 1'b0;
-        for (ri = 0; ri < SQ_DEPTH; ri = ri + 1) begin
-            rei_lo_cand[ri] = lo_park_reg[ri] & lo_wake_reg[ri];
-            rei_cand[ri]    = valid_reg[ri] & ~fault_reg[ri] &
-                              (rei_lo_cand[ri] |
-                               (hi_park_reg[ri] & hi_wake_reg[ri] & lo_ok_reg[ri]));
-            rei_upper[ri]   = rei_cand[ri] & (ri >= head_idx);
-            first_upper[ri] = rei_upper[ri] & ~seen_upper;
-            first_any[ri]   = rei_cand[ri] & ~seen_any;
-            seen_upper      = seen_upper | rei_upper[ri];
-            seen_any        = seen_any | rei_cand[ri];
-        end
-        rei_one     = seen_upper ? first_upper : first_any;
-        rei_pick    = {SQ_IDX_W{1'b0}};
-        rei_pick_hi = 1'b0;
-        for (ri = 0; ri < SQ_DEPTH; ri = ri + 1) begin
-            rei_pick    = rei_pick | ({SQ_IDX_W{rei_one[ri]}} & ri[SQ_IDX_W-1:0]);
-            rei_pick_hi = rei_pick_hi | (rei_one[ri] & ~rei_lo_cand[ri]);
-        end
-    end
-
-    // Plan a re-issue a cycle ahead, so the registered ready can fall in the
-    // cycle whose S0 would otherwise collide with it in S1.
-    assign rei_next = (|rei_cand) & ~flush_valid & ~(s0_fire & s0_cross);
-
-    always @(posedge clk) begin
-        if (rst) begin
-            rei_valid_reg <= 1'b0;
-        end else begin
-            rei_valid_reg <= rei_next;
-        end
-        rei_hi_reg  <= rei_pick_hi;
-        rei_idx_reg <= rei_pick;
-    end
-
-    wire            rei_live;
-    wire [VA_W-1:0] rei_va_lo;
-    wire [VA_W-1:0] rei_va_hi;
-
-    assign rei_live  = rei_valid_reg &
-                       ~(flush_valid & younger_eq(tag_reg[rei_idx_reg], flush_tag, head_tag));
-    assign rei_va_lo = va_reg[rei_idx_reg];
-    assign rei_va_hi = {rei_va_lo[VA_W-1:OFF_W] + 1'b1, {OFF_W{1'b0}}};
-
-    // ========================================================================
-    // Issue ready
-    // ========================================================================
-    always @(posedge clk) begin
-        if (rst) begin
-            sta_ready_reg <= 1'b0;
-            std_ready_reg <= 1'b0;
-        end else begin
-            sta_ready_reg <= ~(s0_fire & s0_cross) & ~rei_next;
-            std_ready_reg <= 1'b1;
-        end
-    end
-
-    assign s_sta_ready = sta_ready_reg;
-    assign s_std_ready = std_ready_reg;
-
-    // ========================================================================
-    // Store-address pipe, S1: DTLB request and VA write
-    // ========================================================================
-    reg                   s1_valid_reg;
-    reg                   s1_hi_reg;
-    reg                   s1_more_reg;
-    reg  [  SQ_IDX_W-1:0] s1_idx_reg;
-    reg  [     TAG_W-1:0] s1_tag_reg;
-    reg  [      VA_W-1:0] s1_va_reg;
-    reg                   s1_new_reg;
-    reg                   s1_misaligned_reg;
-    reg  [LINE_BYTES-1:0] s1_mask_lo_reg;
-    reg  [LINE_BYTES-1:0] s1_mask_hi_reg;
-
-    wire                  s1_live;
-    wire                  s1_noncanon;
-    wire [      VA_W-1:0] s1_va_hi;
-
-    assign s1_live     = s1_valid_reg &
-                         ~(flush_valid & younger_eq(s1_tag_reg, flush_tag, head_tag));
-    assign s1_noncanon = ~((&s1_va_reg[VA_W-1:CANON_MSB]) | ~(|s1_va_reg[VA_W-1:CANON_MSB]));
-    assign s1_va_hi    = {s1_va_reg[VA_W-1:OFF_W] + 1'b1, {OFF_W{1'b0}}};
-
-    always @(posedge clk) begin
-        if (rst) begin
-            s1_valid_reg <= 1'b0;
-            s1_more_reg  <= 1'b0;
-            s1_new_reg   <= 1'b0;
-        end else begin
-            s1_valid_reg <= s0_live | (s1_live & s1_more_reg) | rei_live;
-            s1_more_reg  <= s0_live & s0_cross;
-            s1_new_reg   <= s0_live;
-        end
-        s1_mask_lo_reg <= s0_mask_lo;
-        s1_mask_hi_reg <= s0_mask_hi;
-
-        // new op, second half, or re-issue
-        if (s0_live) begin
-            s1_hi_reg         <= 1'b0;
-            s1_idx_reg        <= s_sta_sq_idx;
-            s1_tag_reg        <= s_sta_tag;
-            s1_va_reg         <= s0_va;
-            s1_misaligned_reg <= s0_misaligned;
-        end else if (s1_more_reg) begin
-            s1_hi_reg         <= 1'b1;
-            s1_va_reg         <= s1_va_hi;
-            s1_misaligned_reg <= 1'b0;
-        end else begin
-            s1_hi_reg         <= rei_hi_reg;
-            s1_idx_reg        <= rei_idx_reg;
-            s1_tag_reg        <= tag_reg[rei_idx_reg];
-            s1_va_reg         <= rei_hi_reg ? rei_va_hi : rei_va_lo;
-            s1_misaligned_reg <= 1'b0;
-        end
-    end
-
-    assign m_tlb_req_valid = s1_valid_reg;
-    assign m_tlb_req_vaddr = s1_va_reg;
-    assign m_tlb_req_store = 1'b1;
-
-    // ========================================================================
-    // Store-address pipe, S2: DTLB response and entry write
-    // ========================================================================
-    always @(posedge clk) begin
-        if (rst) begin
-            s2_valid_reg <= 1'b0;
-        end else begin
-            s2_valid_reg <= s1_live;
-        end
-        s2_hi_reg         <= s1_hi_reg;
-        s2_idx_reg        <= s1_idx_reg;
-        s2_tag_reg        <= s1_tag_reg;
-        s2_va_reg         <= s1_va_reg;
-        s2_misaligned_reg <= s1_misaligned_reg;
-        s2_noncanon_reg   <= s1_noncanon;
-    end
-
-    wire              s2_live;
-    wire              s2_hit;
-    wire              s2_miss;
-    wire [LINE_W-1:0] s2_line;
-
-    assign s2_live = s2_valid_reg & ~(flush_valid & younger_eq(s2_tag_reg, flush_tag, head_tag));
-    assign s2_hit  = m_tlb_resp_hit & ~xl_fault;
-    assign s2_miss = ~m_tlb_resp_hit & ~xl_fault;
-    assign s2_line = m_tlb_resp_paddr[PA_W-1:OFF_W];
-
-    reg [SQ_DEPTH-1:0] s2_sel;
-    reg [SQ_DEPTH-1:0] s2_hit_lo;
-    reg [SQ_DEPTH-1:0] s2_hit_hi;
-    reg [SQ_DEPTH-1:0] s2_fault;
-    reg [SQ_DEPTH-1:0] s2_defer;
-    reg [SQ_DEPTH-1:0] s2_miss_lo;
-    reg [SQ_DEPTH-1:0] s2_miss_hi;
-    reg [SQ_DEPTH-1:0] s2_resolves;
-
-    // A second half that faults while the first is still untranslated is
-    // parked instead, so the fault of the lower address is the one reported.
-    always @* begin : b_s2_decode
-        integer si;
-
-        for (si = 0; si < SQ_DEPTH; si = si + 1) begin
-            s2_sel[si]      = s2_live & (s2_idx_reg == si[SQ_IDX_W-1:0]) &
-                              valid_reg[si] & ~fault_reg[si];
-            s2_hit_lo[si]   = s2_sel[si] & s2_hit & ~s2_hi_reg;
-            s2_hit_hi[si]   = s2_sel[si] & s2_hit & s2_hi_reg;
-            s2_fault[si]    = s2_sel[si] & xl_fault & (~s2_hi_reg | lo_ok_reg[si]);
-            s2_defer[si]    = s2_sel[si] & xl_fault & s2_hi_reg & ~lo_ok_reg[si];
-            s2_miss_lo[si]  = s2_sel[si] & s2_miss & ~s2_hi_reg;
-            s2_miss_hi[si]  = s2_sel[si] & s2_miss & s2_hi_reg;
-            s2_resolves[si] = ~resolved[si] &
-                              (s2_fault[si] |
-                               (s2_hit_lo[si] & (~split_reg[si] | hi_ok_reg[si])) |
-                               (s2_hit_hi[si] & lo_ok_reg[si]));
-        end
-    end
-
-    assign res_valid   = |s2_resolves;
-    assign res_ptr     = {wrap_reg[s2_idx_reg], s2_idx_reg};
-    assign fault_valid = |s2_fault;
-    assign fault_tag   = s2_tag_reg;
-    assign fault_cause = xl_cause;
-    assign fault_vaddr = s2_va_reg;
+    nb_lsu_sq_address_pipe #(
+        .SQ_DEPTH(SQ_DEPTH)
+    ) u_address_pipe (
+        .clk             (clk),
+        .rst             (rst),
+        .s_sta_valid     (s_sta_valid),
+        .s_sta_ready     (s_sta_ready),
+        .s_sta_tag       (s_sta_tag),
+        .s_sta_sq_idx    (s_sta_sq_idx),
+        .s_sta_base      (s_sta_base),
+        .s_sta_offset    (s_sta_offset),
+        .s_std_ready     (s_std_ready),
+        .m_tlb_req_valid (m_tlb_req_valid),
+        .m_tlb_req_vaddr (m_tlb_req_vaddr),
+        .m_tlb_req_store (m_tlb_req_store),
+        .m_tlb_resp_hit  (m_tlb_resp_hit),
+        .m_tlb_resp_paddr(m_tlb_resp_paddr),
+        .m_tlb_resp_fault(m_tlb_resp_fault),
+        .head_idx        (head_idx),
+        .head_tag        (head_tag),
+        .flush_valid     (flush_valid),
+        .flush_tag       (flush_tag),
+        .s0_op           (s0_op),
+        .s0_size         (s0_size),
+        .rei_idx         (rei_idx),
+        .rei_tag         (rei_tag),
+        .rei_va_lo       (rei_va_lo),
+        .valid           (valid_reg),
+        .wrap            (wrap_reg),
+        .split           (split_reg),
+        .lo_ok           (lo_ok_reg),
+        .hi_ok           (hi_ok_reg),
+        .lo_park         (lo_park_reg),
+        .hi_park         (hi_park_reg),
+        .lo_wake         (lo_wake_reg),
+        .hi_wake         (hi_wake_reg),
+        .fault           (fault_reg),
+        .resolved        (resolved),
+        .rei_next        (rei_next),
+        .rei_one         (rei_one),
+        .rei_lo_cand     (rei_lo_cand),
+        .s1_write        (s1_write),
+        .s1_idx          (s1_idx),
+        .s1_split        (s1_split),
+        .s1_va           (s1_va),
+        .s1_mask_lo      (s1_mask_lo),
+        .s1_mask_hi      (s1_mask_hi),
+        .s2_line         (s2_line),
+        .s2_hit_lo       (s2_hit_lo),
+        .s2_hit_hi       (s2_hit_hi),
+        .s2_fault        (s2_fault),
+        .s2_defer        (s2_defer),
+        .s2_miss_lo      (s2_miss_lo),
+        .s2_miss_hi      (s2_miss_hi),
+        .s2_resolves     (s2_resolves),
+        .res_valid       (res_valid),
+        .res_ptr         (res_ptr),
+        .fault_valid     (fault_valid),
+        .fault_tag       (fault_tag),
+        .fault_cause     (fault_cause),
+        .fault_vaddr     (fault_vaddr)
+    );
 
     // ========================================================================
     // Store data
@@ -538,7 +346,7 @@ module nb_lsu_store_queue #(
         end
     end
 
-    assign std_fire   = s_std_valid & std_ready_reg;
+    assign std_fire   = s_std_valid & s_std_ready;
     assign data_valid = std_fire;
     assign data_idx   = s_std_sq_idx;
 
@@ -614,7 +422,7 @@ module nb_lsu_store_queue #(
             assign slot        = alloc_slot[gi];
             assign new_op      = alloc_op[slot*OP_W+:OP_W];
             assign new_fence   = (new_op == `NB_OP_FENCE_TSO);
-            assign s1_sel      = s1_live & s1_new_reg & (s1_idx_reg == gi);
+            assign s1_sel      = s1_write & (s1_idx == gi);
             assign drained     = drain & (head_idx == gi);
             assign rei_take_lo = rei_next & rei_one[gi] & rei_lo_cand[gi];
             assign rei_take_hi = rei_next & rei_one[gi] & ~rei_lo_cand[gi];
@@ -654,7 +462,7 @@ module nb_lsu_store_queue #(
                     end
 
                     if (s1_sel) begin
-                        split_reg[gi] <= s1_more_reg;
+                        split_reg[gi] <= s1_split;
                     end else if (alloc_sel[gi]) begin
                         split_reg[gi] <= 1'b0;
                     end
@@ -706,9 +514,9 @@ module nb_lsu_store_queue #(
                     ssit_reg[gi] <= alloc_ssit[slot*SSIT_W+:SSIT_W];
                 end
                 if (s1_sel) begin
-                    va_reg[gi]      <= s1_va_reg;
-                    mask_lo_reg[gi] <= s1_mask_lo_reg;
-                    mask_hi_reg[gi] <= s1_mask_hi_reg;
+                    va_reg[gi]      <= s1_va;
+                    mask_lo_reg[gi] <= s1_mask_lo;
+                    mask_hi_reg[gi] <= s1_mask_hi;
                 end
                 if (s2_hit_lo[gi]) begin
                     line_lo_reg[gi] <= s2_line;
@@ -812,217 +620,68 @@ module nb_lsu_store_queue #(
     // ========================================================================
     // Load search
     // ========================================================================
+    wire [    SQ_DEPTH*LINE_W-1:0] line_lo_all;
+    wire [    SQ_DEPTH*LINE_W-1:0] line_hi_all;
+    wire [SQ_DEPTH*LINE_BYTES-1:0] mask_lo_all;
+    wire [SQ_DEPTH*LINE_BYTES-1:0] mask_hi_all;
+    wire [     SQ_DEPTH*OFF_W-1:0] va_off_all;
+    wire [      SQ_DEPTH*XLEN-1:0] data_next_all;
+    wire [    SQ_DEPTH*SSIT_W-1:0] ssit_all;
+
     generate
+        for (gi = 0; gi < SQ_DEPTH; gi = gi + 1) begin : g_fields
+            assign line_lo_all[gi*LINE_W+:LINE_W]         = line_lo_reg[gi];
+            assign line_hi_all[gi*LINE_W+:LINE_W]         = line_hi_reg[gi];
+            assign mask_lo_all[gi*LINE_BYTES+:LINE_BYTES] = mask_lo_reg[gi];
+            assign mask_hi_all[gi*LINE_BYTES+:LINE_BYTES] = mask_hi_reg[gi];
+            assign va_off_all[gi*OFF_W+:OFF_W]            = va_reg[gi][OFF_W-1:0];
+            assign data_next_all[gi*XLEN+:XLEN]           = data_next[gi];
+            assign ssit_all[gi*SSIT_W+:SSIT_W]            = ssit_reg[gi];
+        end
+
         for (pp = 0; pp < 2; pp = pp + 1) begin : g_search
-            wire [    LINE_W-1:0] ld_line;
-            wire [LINE_BYTES-1:0] ld_mask;
-            wire [   GROUP_W-1:0] ld_off;
-            wire [  SQ_PTR_W-1:0] ld_pos;
-            wire                  s2_line_eq;
-
-            assign ld_line    = srch_line[pp*LINE_W+:LINE_W];
-            assign ld_mask    = srch_mask[pp*LINE_BYTES+:LINE_BYTES];
-            assign ld_off     = srch_off[pp*OFF_W+:GROUP_W];
-            assign ld_pos     = srch_sq_pos[pp*SQ_PTR_W+:SQ_PTR_W];
-            assign s2_line_eq = (s2_line == ld_line);
-
-            // ----------------------------------------------------------------
-            // Stage 1 (L2): overlap against every entry
-            // ----------------------------------------------------------------
-            reg [NUM_SLOTS-1:0] older;
-            reg [NUM_SLOTS-1:0] below_pos;
-            reg [NUM_SLOTS-1:0] overlap;
-            reg [NUM_SLOTS-1:0] unres;
-            reg [NUM_SLOTS-1:0] covered;
-            reg [NUM_SLOTS-1:0] fwd_kind;
-
-            always @* begin : b_overlap
-                integer mi;
-
-                older     = {NUM_SLOTS{1'b0}};
-                below_pos = {NUM_SLOTS{1'b0}};
-                overlap   = {NUM_SLOTS{1'b0}};
-                unres     = {NUM_SLOTS{1'b0}};
-                covered   = {NUM_SLOTS{1'b0}};
-                fwd_kind  = {NUM_SLOTS{1'b0}};
-                for (mi = 0; mi < SQ_DEPTH; mi = mi + 1) begin
-                    older[mi]     = valid_reg[mi] & in_range(head_ptr, ld_pos, mi);
-                    below_pos[mi] = (mi < ld_pos[SQ_IDX_W-1:0]);
-                    overlap[mi]   = older[mi] & ~fault_reg[mi] & ~s2_fault[mi] &
-                                    ((((lo_ok_reg[mi] & (line_lo_reg[mi] == ld_line)) |
-                                       (s2_hit_lo[mi] & s2_line_eq)) &
-                                      (|(mask_lo_reg[mi] & ld_mask))) |
-                                     (((hi_ok_reg[mi] & (line_hi_reg[mi] == ld_line)) |
-                                       (s2_hit_hi[mi] & s2_line_eq)) &
-                                      (|(mask_hi_reg[mi] & ld_mask))));
-                    unres[mi]     = older[mi] & ~resolved[mi] & ~s2_resolves[mi];
-                    covered[mi]   = ~|(ld_mask & ~mask_lo_reg[mi]);
-                    fwd_kind[mi]  = plain_reg[mi] & ~split_reg[mi] & ~io_reg[mi] &
-                                    ~(s2_hit_lo[mi] & m_tlb_resp_io);
-                end
-            end
-
-            // ----------------------------------------------------------------
-            // Stage 1 (L2): youngest older candidate within each group
-            // ----------------------------------------------------------------
-            reg [NUM_GROUPS-1:0] grp_valid_reg;
-            reg [NUM_GROUPS-1:0] grp_below_reg;
-            reg [NUM_GROUPS-1:0] grp_cover_reg;
-            reg [NUM_GROUPS-1:0] grp_kind_reg;
-            reg [NUM_GROUPS-1:0] grp_data_ok_reg;
-            reg [  SQ_PTR_W-1:0] grp_ptr_reg     [0:NUM_GROUPS-1];
-            reg [   GROUP_W-1:0] grp_shift_reg   [0:NUM_GROUPS-1];
-            reg [      XLEN-1:0] grp_data_reg    [0:NUM_GROUPS-1];
-            reg [NUM_GROUPS-1:0] unr_valid_reg;
-            reg [NUM_GROUPS-1:0] unr_below_reg;
-            reg [    SSIT_W-1:0] unr_ssit_reg    [0:NUM_GROUPS-1];
-            reg                  l3_valid_reg;
-
-            genvar gg;
-            for (gg = 0; gg < NUM_GROUPS; gg = gg + 1) begin : g_group
-                wire [   GROUP-1:0] m_all;
-                wire [   GROUP-1:0] m_below;
-                wire [   GROUP-1:0] m_pick;
-                wire [   GROUP-1:0] u_all;
-                wire [   GROUP-1:0] u_below;
-                wire [   GROUP-1:0] u_pick;
-
-                reg  [   GROUP-1:0] m_one;
-                reg  [   GROUP-1:0] u_one;
-                reg                 win_cover;
-                reg                 win_kind;
-                reg                 win_data_ok;
-                reg  [SQ_PTR_W-1:0] win_ptr;
-                reg  [ GROUP_W-1:0] win_shift;
-                reg  [    XLEN-1:0] win_data;
-                reg  [  SSIT_W-1:0] win_ssit;
-
-                assign m_all   = overlap[gg*GROUP+:GROUP];
-                assign m_below = m_all & below_pos[gg*GROUP+:GROUP];
-                assign m_pick  = (|m_below) ? m_below : m_all;
-                assign u_all   = unres[gg*GROUP+:GROUP];
-                assign u_below = u_all & below_pos[gg*GROUP+:GROUP];
-                assign u_pick  = (|u_below) ? u_below : u_all;
-
-                // youngest is the highest index on the same side of ld_pos
-                always @* begin : b_group_pick
-                    integer gj;
-                    integer ge;
-
-                    m_one       = {GROUP{1'b0}};
-                    u_one       = {GROUP{1'b0}};
-                    win_cover   = 1'b0;
-                    win_kind    = 1'b0;
-                    win_data_ok = 1'b0;
-                    win_ptr     = {SQ_PTR_W{1'b0}};
-                    win_shift   = {GROUP_W{1'b0}};
-                    win_data    = {XLEN{1'b0}};
-                    win_ssit    = {SSIT_W{1'b0}};
-                    for (gj = 0; gj < GROUP; gj = gj + 1) begin
-                        m_one[gj] = m_pick[gj] & ~(|(m_pick >> (gj + 1)));
-                        u_one[gj] = u_pick[gj] & ~(|(u_pick >> (gj + 1)));
-                        ge        = gg * GROUP + gj;
-                        if (ge < SQ_DEPTH) begin
-                            win_cover   = win_cover | (m_one[gj] & covered[ge]);
-                            win_kind    = win_kind | (m_one[gj] & fwd_kind[ge]);
-                            win_data_ok = win_data_ok | (m_one[gj] & data_ok_next[ge]);
-                            win_ptr     = win_ptr | ({SQ_PTR_W{m_one[gj]}} &
-                                                     {wrap_reg[ge], ge[SQ_IDX_W-1:0]});
-                            win_shift   = win_shift | ({GROUP_W{m_one[gj]}} &
-                                                       (ld_off -
-                                                        va_reg[ge][GROUP_W-1:0]));
-                            win_data    = win_data | ({XLEN{m_one[gj]}} & data_next[ge]);
-                            win_ssit    = win_ssit | ({SSIT_W{u_one[gj]}} & ssit_reg[ge]);
-                        end
-                    end
-                end
-
-                always @(posedge clk) begin
-                    if (rst) begin
-                        grp_valid_reg[gg] <= 1'b0;
-                        unr_valid_reg[gg] <= 1'b0;
-                    end else begin
-                        grp_valid_reg[gg] <= |m_all;
-                        unr_valid_reg[gg] <= |u_all;
-                    end
-                    grp_below_reg[gg]   <= |m_below;
-                    grp_cover_reg[gg]   <= win_cover;
-                    grp_kind_reg[gg]    <= win_kind;
-                    grp_data_ok_reg[gg] <= win_data_ok;
-                    grp_ptr_reg[gg]     <= win_ptr;
-                    grp_shift_reg[gg]   <= win_shift;
-                    grp_data_reg[gg]    <= win_data;
-                    unr_below_reg[gg]   <= |u_below;
-                    unr_ssit_reg[gg]    <= win_ssit;
-                end
-            end
-
-            always @(posedge clk) begin
-                if (rst) begin
-                    l3_valid_reg <= 1'b0;
-                end else begin
-                    l3_valid_reg <= srch_valid[pp];
-                end
-            end
-
-            // ----------------------------------------------------------------
-            // Stage 2 (L3): youngest of the group winners
-            // ----------------------------------------------------------------
-            wire [NUM_GROUPS-1:0] g_below;
-            wire [NUM_GROUPS-1:0] g_pick;
-            wire [NUM_GROUPS-1:0] v_below;
-            wire [NUM_GROUPS-1:0] v_pick;
-            wire                  found;
-            wire                  usable;
-
-            assign g_below = grp_valid_reg & grp_below_reg;
-            assign g_pick  = (|g_below) ? g_below : grp_valid_reg;
-            assign v_below = unr_valid_reg & unr_below_reg;
-            assign v_pick  = (|v_below) ? v_below : unr_valid_reg;
-
-            reg [NUM_GROUPS-1:0] g_one;
-            reg [NUM_GROUPS-1:0] v_one;
-            reg                  fin_cover;
-            reg                  fin_kind;
-            reg                  fin_data_ok;
-            reg [  SQ_PTR_W-1:0] fin_ptr;
-            reg [   GROUP_W-1:0] fin_shift;
-            reg [      XLEN-1:0] fin_data;
-            reg [    SSIT_W-1:0] fin_ssit;
-
-            always @* begin : b_final_pick
-                integer fj;
-
-                fin_cover   = 1'b0;
-                fin_kind    = 1'b0;
-                fin_data_ok = 1'b0;
-                fin_ptr     = {SQ_PTR_W{1'b0}};
-                fin_shift   = {GROUP_W{1'b0}};
-                fin_data    = {XLEN{1'b0}};
-                fin_ssit    = {SSIT_W{1'b0}};
-                for (fj = 0; fj < NUM_GROUPS; fj = fj + 1) begin
-                    g_one[fj]   = g_pick[fj] & ~(|(g_pick >> (fj + 1)));
-                    v_one[fj]   = v_pick[fj] & ~(|(v_pick >> (fj + 1)));
-                    fin_cover   = fin_cover | (g_one[fj] & grp_cover_reg[fj]);
-                    fin_kind    = fin_kind | (g_one[fj] & grp_kind_reg[fj]);
-                    fin_data_ok = fin_data_ok | (g_one[fj] & grp_data_ok_reg[fj]);
-                    fin_ptr     = fin_ptr | ({SQ_PTR_W{g_one[fj]}} & grp_ptr_reg[fj]);
-                    fin_shift   = fin_shift | ({GROUP_W{g_one[fj]}} & grp_shift_reg[fj]);
-                    fin_data    = fin_data | ({XLEN{g_one[fj]}} & grp_data_reg[fj]);
-                    fin_ssit    = fin_ssit | ({SSIT_W{v_one[fj]}} & unr_ssit_reg[fj]);
-                end
-            end
-
-            assign found  = l3_valid_reg & (|grp_valid_reg);
-            assign usable = fin_cover & fin_kind & fin_data_ok;
-
-            assign srch_fwd[pp]                       = found & usable;
-            assign srch_wait[pp]                      = found & ~usable;
-            assign srch_wait_data[pp]                 = found & fin_cover & fin_kind & ~fin_data_ok;
-            assign srch_wait_ptr[pp*SQ_PTR_W+:SQ_PTR_W] = fin_ptr;
-            assign srch_data[pp*XLEN+:XLEN]           = fin_data >> {fin_shift, 3'b000};
-            assign srch_unres[pp]                     = l3_valid_reg & (|unr_valid_reg);
-            assign srch_unres_ssit[pp*SSIT_W+:SSIT_W] = fin_ssit;
+            nb_lsu_sq_search #(
+                .SQ_DEPTH(SQ_DEPTH)
+            ) u_search (
+                .clk            (clk),
+                .rst            (rst),
+                .ld_valid       (srch_valid[pp]),
+                .ld_line        (srch_line[pp*LINE_W+:LINE_W]),
+                .ld_mask        (srch_mask[pp*LINE_BYTES+:LINE_BYTES]),
+                .ld_off         (srch_off[pp*OFF_W+:OFF_W]),
+                .ld_pos         (srch_sq_pos[pp*SQ_PTR_W+:SQ_PTR_W]),
+                .srch_fwd       (srch_fwd[pp]),
+                .srch_data      (srch_data[pp*XLEN+:XLEN]),
+                .srch_wait      (srch_wait[pp]),
+                .srch_wait_ptr  (srch_wait_ptr[pp*SQ_PTR_W+:SQ_PTR_W]),
+                .srch_wait_data (srch_wait_data[pp]),
+                .srch_unres     (srch_unres[pp]),
+                .srch_unres_ssit(srch_unres_ssit[pp*SSIT_W+:SSIT_W]),
+                .head_ptr       (head_ptr),
+                .valid          (valid_reg),
+                .wrap           (wrap_reg),
+                .plain          (plain_reg),
+                .split          (split_reg),
+                .lo_ok          (lo_ok_reg),
+                .hi_ok          (hi_ok_reg),
+                .io             (io_reg),
+                .fault          (fault_reg),
+                .resolved       (resolved),
+                .data_ok_next   (data_ok_next),
+                .line_lo        (line_lo_all),
+                .line_hi        (line_hi_all),
+                .mask_lo        (mask_lo_all),
+                .mask_hi        (mask_hi_all),
+                .va_off         (va_off_all),
+                .data_next      (data_next_all),
+                .ssit           (ssit_all),
+                .m_tlb_resp_io  (m_tlb_resp_io),
+                .s2_line        (s2_line),
+                .s2_hit_lo      (s2_hit_lo),
+                .s2_hit_hi      (s2_hit_hi),
+                .s2_fault       (s2_fault),
+                .s2_resolves    (s2_resolves)
+            );
         end
     endgenerate
 

@@ -263,11 +263,11 @@ bind nb_lsu_store_queue nb_lsu_store_queue_chk #(
     .data_ok_reg   (data_ok_reg),
     .lo_ok_reg     (lo_ok_reg),
     .mask_lo_reg   (mask_lo_reg),
-    .s0_live       (s0_live),
-    .s1_live       (s1_live),
-    .s1_more_reg   (s1_more_reg),
-    .rei_live      (rei_live),
-    .s2_valid_reg  (s2_valid_reg),
-    .s2_hi_reg     (s2_hi_reg),
-    .s2_idx_reg    (s2_idx_reg)
+    .s0_live       (u_address_pipe.s0_live),
+    .s1_live       (u_address_pipe.s1_live),
+    .s1_more_reg   (u_address_pipe.s1_more_reg),
+    .rei_live      (u_address_pipe.rei_live),
+    .s2_valid_reg  (u_address_pipe.s2_valid_reg),
+    .s2_hi_reg     (u_address_pipe.s2_hi_reg),
+    .s2_idx_reg    (u_address_pipe.s2_idx_reg)
 );

@@ -8,6 +8,8 @@ rtl/nb_lsu_store_sets.v
 rtl/nb_lsu_load_pipe.v
 rtl/nb_lsu_load_queue.v
 rtl/nb_lsu_store_queue.v
+rtl/nb_lsu_sq_address_pipe.v
+rtl/nb_lsu_sq_search.v
 rtl/nb_lsu_replay.v
 rtl/nb_lsu_head_ops.v
 rtl/nb_lsu_store_buffer.v
