@@ -12,5 +12,7 @@ rtl/nb_lsu_sq_search.v
 rtl/nb_lsu_replay.v
 rtl/nb_lsu_head_ops.v
 rtl/nb_lsu_store_buffer.v
+rtl/nb_lsu_sb_write.v
+rtl/nb_lsu_sb_search.v
 rtl/nb_lsu_regs.v
 rtl/nb_lsu.v

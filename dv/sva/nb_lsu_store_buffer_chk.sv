@@ -174,7 +174,7 @@ bind nb_lsu_store_buffer nb_lsu_store_buffer_chk #(
     .older_reg         (older_reg),
     .state_reg         (state_reg),
     .resp_entry        (resp_entry),
-    .fl2_idx_reg       (fl2_idx_reg),
+    .fl2_idx_reg       (u_write.fl2_idx_reg),
     .hop_rd_valid      (hop_rd_valid),
     .hop_rd_ready      (hop_rd_ready),
     .hop_rd_kind       (hop_rd_kind),

@@ -13,6 +13,8 @@ rtl/nb_lsu_sq_search.v
 rtl/nb_lsu_replay.v
 rtl/nb_lsu_head_ops.v
 rtl/nb_lsu_store_buffer.v
+rtl/nb_lsu_sb_write.v
+rtl/nb_lsu_sb_search.v
 rtl/nb_lsu_regs.v
 rtl/nb_lsu.v
 dv/tb/nb_lsu_if.sv
