@@ -33,9 +33,9 @@ module nb_lsu_sq_address_pipe #(
     input  wire [`NB_TLB_FAULT_W-1:0] m_tlb_resp_fault,
 
     // flush
-    input wire [SQ_IDX_W-1:0] head_idx,
+    input wire [ SQ_IDX_W-1:0] head_idx,
     input wire [`NB_TAG_W-1:0] head_tag,
-    input wire flush_valid,
+    input wire                 flush_valid,
     input wire [`NB_TAG_W-1:0] flush_tag,
 
     // issuing and re-issued entries
