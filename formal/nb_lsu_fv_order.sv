@@ -347,15 +347,15 @@ module nb_lsu_fv_order (
     logic [TAG_W-1:0] tag      [0:3];
     logic [IDX_W:0]   kept;
 
-    assign valid      = u_load_queue.valid_reg;
-    assign remove     = u_load_queue.remove;
-    assign commit_hit = u_load_queue.commit_hit;
-    assign alloc_hit  = u_load_queue.alloc_hit;
+    assign valid      = u_load_queue.u_entries.valid_reg;
+    assign remove     = u_load_queue.u_entries.remove;
+    assign commit_hit = u_load_queue.u_entries.commit_hit;
+    assign alloc_hit  = u_load_queue.u_entries.alloc_hit;
 
     always_comb begin
         kept = '0;
         for (int i = 0; i < 4; i++) begin
-            tag[i]      = u_load_queue.tag_reg[i];
+            tag[i]      = u_load_queue.u_entries.tag_reg[i];
             offset[i]   = IDX_W'(i - head_ptr[IDX_W-1:0]);
             in_queue[i] = ({1'b0, offset[i]} < used);
             kept        = kept + (IDX_W + 1)'(valid[i] && !remove[i]);

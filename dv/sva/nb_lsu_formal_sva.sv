@@ -292,11 +292,11 @@ bind nb_lsu_load_queue nb_lsu_order_sva #(
     .flush_valid(flush_valid),
     .flush_keep (flush_keep),
     .commit_n   (commit_n),
-    .valid_reg  (valid_reg),
-    .remove     (remove),
-    .commit_hit (commit_hit),
-    .alloc_hit  (alloc_hit),
-    .tag_reg    (tag_reg)
+    .valid_reg  (u_entries.valid_reg),
+    .remove     (u_entries.remove),
+    .commit_hit (u_entries.commit_hit),
+    .alloc_hit  (u_entries.alloc_hit),
+    .tag_reg    (u_entries.tag_reg)
 );
 
 // ============================================================================
@@ -499,7 +499,7 @@ bind nb_lsu nb_lsu_replay_rule_sva #(
     .win_split     (u_replay.win_split),
     .sq_head_ptr   (sq_head_ptr),
     .det_sq_pos    (u_replay.det_sq_pos),
-    .remove        (u_load_queue.remove),
+    .remove        (u_load_queue.u_entries.remove),
     .req_valid     (u_replay.m_rp_req_valid),
     .req_addr      (u_replay.m_rp_req_addr),
     .pa_hi_line    (u_replay.det_pa_hi),

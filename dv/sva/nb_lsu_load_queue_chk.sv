@@ -139,9 +139,9 @@ bind nb_lsu_load_queue nb_lsu_load_queue_chk #(
     .wr_idx     (wr_idx),
     .rei_valid  (rei_valid),
     .rei_idx    (rei_idx),
-    .valid_reg  (valid_reg),
-    .exe_reg    (exe_reg),
-    .ord_ptr_reg(ord_ptr_reg),
-    .remove     (remove),
-    .commit_hit (commit_hit)
+    .valid_reg  (u_entries.valid_reg),
+    .exe_reg    (u_entries.exe_reg),
+    .ord_ptr_reg(u_order.ord_ptr_reg),
+    .remove     (u_entries.remove),
+    .commit_hit (u_entries.commit_hit)
 );

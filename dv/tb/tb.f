@@ -6,6 +6,12 @@ rtl/nb_lsu_agu.v
 rtl/nb_lsu_queue_ctrl.v
 rtl/nb_lsu_store_sets.v
 rtl/nb_lsu_load_pipe.v
+rtl/nb_lsu_load_queue_entries.v
+rtl/nb_lsu_load_queue_issue.v
+rtl/nb_lsu_load_queue_order.v
+rtl/nb_lsu_load_queue_window.v
+rtl/nb_lsu_load_queue_values.v
+rtl/nb_lsu_load_queue_head.v
 rtl/nb_lsu_load_queue.v
 rtl/nb_lsu_store_queue.v
 rtl/nb_lsu_replay.v
