@@ -4,6 +4,8 @@ rtl/nb_ram_1r1w.v
 rtl/nb_lsu_agu.v
 rtl/nb_lsu_queue_ctrl.v
 rtl/nb_lsu_store_sets.v
+rtl/nb_lsu_load_pipe_addr.v
+rtl/nb_lsu_load_pipe_merge.v
 rtl/nb_lsu_load_pipe.v
 rtl/nb_lsu_load_queue_entries.v
 rtl/nb_lsu_load_queue_issue.v

@@ -50,7 +50,6 @@ module nb_lsu_load_queue_issue #(
     output wire [  2*SQ_PTR_W-1:0] rei_sq_pos,
     input  wire [             1:0] rei_accept,
 
-
     // L3 entry write, per pipe
     input wire [             1:0] wr_valid,
     input wire [  2*LQ_IDX_W-1:0] wr_idx,

@@ -138,8 +138,8 @@ bind nb_lsu_load_pipe nb_lsu_load_pipe_chk u_load_pipe_chk (
     .fault_valid    (fault_valid),
     .cnt_fwd_sq     (cnt_fwd_sq),
     .cnt_fwd_sb     (cnt_fwd_sb),
-    .l1_vld_reg     (l1_vld_reg),
-    .l1_first       (l1_first),
-    .issue_take     (issue_take),
-    .rei_take       (rei_take)
+    .l1_vld_reg     (u_addr.l1_vld_reg),
+    .l1_first       (u_addr.l1_first),
+    .issue_take     (u_addr.issue_take),
+    .rei_take       (u_addr.rei_take)
 );
