@@ -146,6 +146,7 @@ module nb_lsu_load_queue_head #(
     assign hd_fault = entry_fault[hd_at];
     assign hd_wait   = entry_valid[hd_at] &&
                        ((hd_no_issue && !entry_done[hd_at]) ||
-                        (entry_parked[hd_at] && (entry_cause[hd_at*`NB_WAKE_W+:`NB_WAKE_W] == `NB_WAKE_HEAD)));
+                        (entry_parked[hd_at] &&
+                         (entry_cause[hd_at*`NB_WAKE_W+:`NB_WAKE_W] == `NB_WAKE_HEAD)));
 
 endmodule
