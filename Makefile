@@ -37,13 +37,21 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               reset_first_cycle.tso.34 reset_first_cycle.rvwmo.35 sr3_full_window.tso.36 \
               sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39
 
+# Program traces through the LSU, then the replay-rate target on each program
+PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \
+              store_loop.rvwmo.107 store_loop.tso.108 atomic_counter.rvwmo.109 \
+              atomic_counter.tso.110 producer_consumer.rvwmo.111 producer_consumer.tso.112
+PROG_RATE_TESTS := memmove.rvwmo.113 list_walk.rvwmo.114 store_loop.rvwmo.115 \
+              atomic_counter.rvwmo.116 producer_consumer.rvwmo.117
+
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22
 
 UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
 TOP_IDS    := $(addprefix top.,$(TOP_TESTS))
 VL_IDS     := $(addprefix vl.,$(VL_TESTS))
-ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) selftest.graph
+PROG_IDS   := $(addprefix prog.,$(PROG_TESTS)) $(addprefix prog_rate.,$(PROG_RATE_TESTS))
+ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) $(PROG_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
 .PHONY: all lint test regress single progs elab model formal synth clean tool-versions coverage
@@ -134,6 +142,22 @@ $(BUILD)/test/top.%.result:
 	@mkdir -p $(BUILD)/test
 	@rc=0; $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$*),$(SVA_FILES) $(call top_args,$*)) > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/top.$*,top.$*)
+
+# Each run builds its own trace, so that runs of one program never share files
+prog_run = python3 dv/tests/trace.py --check --out $(BUILD)/test/$(1).$(2) \
+             dv/tests/cases/$(call top_name,$(2)).S && \
+           $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(SVA_FILES) +TEST=$(1) \
+             +MODE=$(call top_mode,$(2)) +PROG=$(BUILD)/test/$(1).$(2)/$(call top_name,$(2)).trace)
+
+$(BUILD)/test/prog.%.result:
+	@mkdir -p $(BUILD)/test
+	@rc=0; { $(call prog_run,prog,$*); } > $(BUILD)/test/prog.$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/prog.$*,prog.$*)
+
+$(BUILD)/test/prog_rate.%.result:
+	@mkdir -p $(BUILD)/test
+	@rc=0; { $(call prog_run,prog_rate,$*); } > $(BUILD)/test/prog_rate.$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/prog_rate.$*,prog_rate.$*)
 
 # ----------------------------------------------------------------------------
 # Top-level testbench in Verilator

@@ -67,5 +67,7 @@ package nb_tb_pkg;
   `include "nb_tb_apb.svh"
   `include "nb_tb_env.svh"
   `include "directed/nb_tb_directed.svh"
+  `include "nb_tb_trace.svh"
+  `include "nb_tb_perf.svh"
 
 endpackage

@@ -127,6 +127,20 @@ class nb_tb_cfg;
           commit_idle_pct inside {[0 : 10]};
         };
       end
+      "prog":
+        return this.randomize() with {
+          io_pct == 0;
+          fault_pct == 0;
+          noncanonical_pct == 0;
+          atomic_pct == 0;
+          fence_pct == 0;
+          wrong_path_pct == 0;
+          flush_per_mille inside {[0 : 4]};
+          issue_delay_max inside {[0 : 8]};
+          l1_inv_per_mille == 0;
+          l1_uncached_miss_pct == 0;
+          filter == `NB_FILTER_NUS_NRS;
+        };
       default: return 0;
     endcase
   endfunction
@@ -147,6 +161,7 @@ class nb_tb_cfg;
     if ($value$plusargs("INV=%d", value)) l1_inv_per_mille = value;
     if ($value$plusargs("ATOMIC=%d", value)) atomic_pct = value;
     if ($value$plusargs("FENCE=%d", value)) fence_pct = value;
+    if ($value$plusargs("ISSUE_DELAY=%d", value)) issue_delay_max = value;
     if ($test$plusargs("TRACE")) trace = 1'b1;
     if ($value$plusargs("CYCLES=%d", value)) cycle_limit = value;
   endfunction

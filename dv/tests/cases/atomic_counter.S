@@ -111,8 +111,8 @@ retry_double:
         bnez    t1, exit
         beqz    t2, exit
 
-        # An SC to another address fails
-        addi    s6, s5, 16
+        # An SC to another line fails, because the reservation covers the LR's whole line
+        la      s6, other_line
         lr.w    t0, (s5)
         sc.w    t1, zero, (s6)
         li      a0, 7
@@ -143,4 +143,6 @@ scratch:
         .word   0x1234
         .word   0
         .dword  0x7fffffffffffffff
+        .balign 64
+other_line:
         .word   0x600d
