@@ -35,7 +35,11 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               dr09_same_cycle_resolve.tso.30 dr13_pair_complete.rvwmo.31 \
               dr14_alloc_after_flush.tso.32 dr14_alloc_after_flush.rvwmo.33 \
               reset_first_cycle.tso.34 reset_first_cycle.rvwmo.35 sr3_full_window.tso.36 \
-              sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39
+              sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39 \
+              load_to_use.rvwmo.91 load_to_use.tso.92 throughput.rvwmo.93 replay_port.rvwmo.94 \
+              replay_b2b.rvwmo.95 replay_b2b.tso.96 replay_younger.rvwmo.97 \
+              replay_younger.tso.98 replay_miss.rvwmo.99 replay_miss.tso.100 \
+              replay_flush.rvwmo.101 replay_flush.tso.102
 
 # Program traces through the LSU, then the replay-rate target on each program
 PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \
