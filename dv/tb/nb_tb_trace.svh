@@ -271,10 +271,10 @@ class nb_tb_prog_run extends nb_tb_directed;
     byte unsigned      expected_image[bit [63:0]];
     int                missing;
     int                differ;
-
-    missing = 0;
     longint unsigned   loads;
     longint unsigned   replays;
+
+    missing = 0;
 
     foreach (trace.ops[i])
       if (!commits_of.exists(i) || commits_of[i] != 1) begin
