@@ -98,7 +98,7 @@ PROG_TRACE  = $(PROG_DIR)/$(basename $(notdir $(PROG))).trace
 single:
 	@mkdir -p $(BUILD)/single
 	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG))
-	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) +TEST=$(or $(TEST),$(if $(PROG),prog,random)) \
+	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) +TEST=$(or $(TEST),$(if $(PROG),prog_rate,random)) \
 	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
 	  $(if $(CYCLES),+CYCLES=$(CYCLES)))
 

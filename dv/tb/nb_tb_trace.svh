@@ -8,6 +8,8 @@
 class nb_tb_trace_op extends nb_tb_op;
   bit [63:0] expected;
   bit [63:0] written;
+  int        addr_dep;
+  int        data_dep;
 endclass
 
 // ----------------------------------------------------------------------------
@@ -16,7 +18,7 @@ endclass
 class nb_tb_trace;
 
   localparam int MEM_FIELDS = 16;
-  localparam int OP_FIELDS  = 12;
+  localparam int OP_FIELDS  = 14;
 
   string          name;
   string          path;
@@ -76,6 +78,8 @@ class nb_tb_trace;
     bit [63:0] data;
     bit [63:0] written;
     bit [63:0] pc;
+    int        addr_dep;
+    int        data_dep;
     bit        known_kind;
     bit        known_size;
     nb_tb_trace_op op;
@@ -111,12 +115,15 @@ class nb_tb_trace;
       end else if (word == "END") begin
         if ($sscanf(text, "END %d", end_count) != 1) problem = "END line without a count";
       end else begin
-        count = $sscanf(text, "%d %s %h %d %h %d %h %d %d %h %h %h", index, kind_text, vaddr,
-                        size_bytes, value, is_signed, func, aq, rl, data, written, pc);
+        count = $sscanf(text, "%d %s %h %d %h %d %h %d %d %h %h %h %d %d", index, kind_text,
+                        vaddr, size_bytes, value, is_signed, func, aq, rl, data, written, pc,
+                        addr_dep, data_dep);
         if (count != OP_FIELDS) problem = $sformatf("%0d of %0d op fields", count, OP_FIELDS);
         else if (index != ops.size())
           problem = $sformatf("op %0d where op %0d was due", index, ops.size());
         else if (end_count >= 0) problem = "op after END";
+        else if (addr_dep >= index || data_dep >= index || addr_dep < -1 || data_dep < -1)
+          problem = $sformatf("operand sources %0d and %0d are no older ops", addr_dep, data_dep);
         else begin
           op           = new();
           op.index     = index;
@@ -130,6 +137,8 @@ class nb_tb_trace;
           op.pc        = pc;
           op.expected  = value;
           op.written   = written;
+          op.addr_dep  = addr_dep;
+          op.data_dep  = data_dep;
 
           // Random immediate, so that the AGU adds as well
           op.offset    = 64'($urandom_range(4095)) - 64'd2048;
@@ -174,21 +183,61 @@ endclass
 class nb_tb_prog_run extends nb_tb_directed;
 
   localparam int REPLAY_LIMIT_PER_MILLE = 50;
+  localparam int REGION_OPS             = 64;
+  localparam int REGION_DELAY_MAX       = 4;
+  localparam int TOP_STORES             = 4;
 
   nb_tb_trace trace;
   longint     scheduled_for[int];
   int         commits_of[int];
   int         log_checks;
   bit         rate_target;
+  bit         age_ordered;
+
+  // Operand readiness of the age-ordered model, per op index
+  int         addr_jitter_max;
+  int         data_jitter_max;
+  int         region_delay[int];
+  int         addr_delay[int];
+  int         data_delay[int];
+  longint     addr_free_at[int];
+  longint     data_free_at[int];
+
+  // Loads that issued ahead of an older store address, and why
+  int         loads_issued;
+  int         ahead_operand;
+  int         ahead_port;
+  int         ahead_translation;
+  bit         sta_request_valid;
+  bit [63:0]  sta_request_vaddr;
+  bit         sta_translating[int];
+  int         ahead_of_pc[bit [63:0]];
+  int         sta_busy_cycles;
+  int         sta_ready_waiting;
 
   function new(virtual nb_lsu_if vif, bit rate_target);
     super.new(vif);
     this.rate_target = rate_target;
+    age_ordered      = rate_target;
     trace            = new();
   endfunction
 
+  // The age-ordered model never holds back a ready op, so its ports idle only when the LSU
+  // is not ready or nothing is ready
   virtual function bit choose_knobs();
-    return cfg.pick("prog");
+    int value;
+    if (!cfg.pick("prog")) return 0;
+    if ($value$plusargs("TLB_MISS=%d", value)) cfg.tlb_miss_pct = value;
+    if (age_ordered) begin
+      cfg.issue_idle_pct = 0;
+      addr_jitter_max    = $urandom_range(3, 1);
+      data_jitter_max    = addr_jitter_max + $urandom_range(4);
+      $display("cfg: age-ordered issue, region delay 0 to %0d per %0d ops, jitter address 0 to %0d data 0 to %0d",
+               REGION_DELAY_MAX, REGION_OPS, addr_jitter_max, data_jitter_max);
+    end else
+      $display("cfg: random issue, delay 0 to %0d, ports idle %0d%%", cfg.issue_delay_max,
+               cfg.issue_idle_pct);
+    return 1;
   endfunction
 
   function void map_page(bit [51:0] vpn);
@@ -233,10 +282,11 @@ class nb_tb_prog_run extends nb_tb_directed;
              trace.image.num(), gen.pagemap.pages.num());
   endfunction
 
-  // Each fetched instance draws its own issue times
-  virtual function void every_cycle();
+  // ------------------------------------------------------------------------
+  // Random issue: each fetched instance draws its own issue times
+  // ------------------------------------------------------------------------
+  function void schedule_random();
     nb_tb_inst inst;
-    if (!traffic) return;
     foreach (rob.window[i]) begin
       inst = rob.window[i];
       if (inst.wrong_path) continue;
@@ -246,6 +296,167 @@ class nb_tb_prog_run extends nb_tb_directed;
       release_addr(inst.op.index, inst.alloc_cycle + 1 + $urandom_range(cfg.issue_delay_max));
       release_data(inst.op.index, inst.alloc_cycle + 1 + $urandom_range(cfg.issue_delay_max));
     end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Age-ordered issue
+  // ------------------------------------------------------------------------
+  // A source op has written back, committed, or does not exist
+  function bit source_ready(int index);
+    bit [63:0] value;
+    if (index < 0) return 1'b1;
+    return value_of(index, value);
+  endfunction
+
+  function int delay_of_region(int index);
+    int region;
+    region = index / REGION_OPS;
+    if (!region_delay.exists(region)) region_delay[region] = $urandom_range(REGION_DELAY_MAX);
+    return region_delay[region];
+  endfunction
+
+  // Operands of a fetched instance become ready a drawn delay after allocation or after the
+  // writeback of the load they come from, whichever is later
+  function void track_operands(nb_tb_inst inst);
+    nb_tb_trace_op op;
+    int            index;
+    if (!$cast(op, inst.op)) return;
+    index = op.index;
+    if (!scheduled_for.exists(index) || scheduled_for[index] != inst.alloc_cycle) begin
+      scheduled_for[index] = inst.alloc_cycle;
+      addr_delay[index]    = delay_of_region(index) + $urandom_range(addr_jitter_max);
+      data_delay[index]    = delay_of_region(index) + $urandom_range(data_jitter_max);
+      addr_free_at[index]  = FAR;
+      data_free_at[index]  = FAR;
+    end
+    if (addr_free_at[index] == FAR && source_ready(op.addr_dep))
+      addr_free_at[index] = cycle + 1 + addr_delay[index];
+    if (data_free_at[index] == FAR && source_ready(op.data_dep))
+      data_free_at[index] = cycle + 1 + data_delay[index];
+  endfunction
+
+  function bit held(nb_tb_inst inst);
+    return inst == rob.port_hold[0] || inst == rob.port_hold[1] || inst == rob.port_hold[2] ||
+           inst == rob.port_hold[3];
+  endfunction
+
+  // Each port takes the oldest ops whose operands are ready in the next cycle. Only those are
+  // released to the ROB model, so its own choice among them is free.
+  function void schedule_oldest_ready();
+    nb_tb_inst inst;
+    int        index;
+    int        load_slots;
+    int        sta_slots;
+    int        std_slots;
+    longint    next;
+
+    next       = cycle + 1;
+    load_slots = int'(rob.port_hold[0] == null) + int'(rob.port_hold[1] == null);
+    sta_slots  = int'(rob.port_hold[2] == null);
+    std_slots  = int'(rob.port_hold[3] == null);
+    if (rob.port_hold[2] != null) sta_busy_cycles++;
+
+    foreach (rob.window[i]) begin
+      inst = rob.window[i];
+      if (inst.wrong_path) continue;
+      track_operands(inst);
+      index = inst.op.index;
+      release_addr(index, FAR);
+      release_data(index, FAR);
+      if (!addr_free_at.exists(index)) continue;
+
+      if (held(inst)) begin
+        release_op(index, next);
+        continue;
+      end
+      if (!inst.addr_issued && addr_free_at[index] <= next) begin
+        if (inst.op.uses_load_port() && load_slots > 0) begin
+          release_addr(index, next);
+          load_slots--;
+        end else if (inst.op.uses_store_port() && sta_slots > 0) begin
+          release_addr(index, next);
+          sta_slots--;
+        end else if (inst.op.uses_store_port()) sta_ready_waiting++;
+      end
+      if (inst.op.uses_store_port() && !inst.data_issued && data_free_at[index] <= next &&
+          std_slots > 0) begin
+        release_data(index, next);
+        std_slots--;
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Loads issued ahead of an older store address
+  // ------------------------------------------------------------------------
+  // A store that issues in the cycle of a younger load is seen resolved, so only stores
+  // still waiting count
+  function longint ready_cycle(nb_tb_inst inst);
+    if (age_ordered) return addr_free_at.exists(inst.op.index) ? addr_free_at[inst.op.index] : FAR;
+    return inst.addr_at;
+  endfunction
+
+  // A store address whose DTLB request missed stays unresolved until a retry hits
+  function void follow_store_translation();
+    nb_tb_inst inst;
+    bit [63:0] second;
+    if (sta_request_valid)
+      foreach (rob.window[i]) begin
+        inst = rob.window[i];
+        if (!inst.op.uses_store_port() || !inst.addr_issued) continue;
+        second = (inst.op.vaddr() | 64'd63) + 64'd1;
+        if (inst.op.vaddr() != sta_request_vaddr &&
+            !(inst.op.crosses_line() && second == sta_request_vaddr)) continue;
+        if (vif.m_tlb2_resp_hit) sta_translating.delete(inst.op.index);
+        else sta_translating[inst.op.index] = 1'b1;
+      end
+    sta_request_valid = vif.m_tlb2_req_valid;
+    sta_request_vaddr = vif.m_tlb2_req_vaddr;
+  endfunction
+
+  function void classify_issues();
+    nb_tb_inst inst;
+    nb_tb_inst older;
+    bit        operand_late;
+    bit        port_wait;
+    bit        translating;
+    bit [63:0] store_pc;
+
+    foreach (rob.window[i]) begin
+      inst = rob.window[i];
+      if (inst.wrong_path || !inst.op.is_load() || !inst.addr_issued) continue;
+      if (!issued_at.exists(inst.op.index) || issued_at[inst.op.index] != cycle) continue;
+      loads_issued++;
+      operand_late = 1'b0;
+      port_wait    = 1'b0;
+      translating  = 1'b0;
+      for (int j = 0; j < i; j++) begin
+        older = rob.window[j];
+        if (older.wrong_path || !older.op.uses_store_port()) continue;
+        if (older.addr_issued) begin
+          if (sta_translating.exists(older.op.index)) translating = 1'b1;
+          continue;
+        end
+        if (!operand_late && !port_wait) store_pc = older.op.pc;
+        if (ready_cycle(older) > cycle) operand_late = 1'b1;
+        else port_wait = 1'b1;
+      end
+      if (operand_late) ahead_operand++;
+      else if (port_wait) ahead_port++;
+      else if (translating) ahead_translation++;
+      if (operand_late || port_wait) begin
+        if (!ahead_of_pc.exists(store_pc)) ahead_of_pc[store_pc] = 0;
+        ahead_of_pc[store_pc]++;
+      end
+    end
+  endfunction
+
+  virtual function void every_cycle();
+    if (!traffic) return;
+    follow_store_translation();
+    classify_issues();
+    if (age_ordered) schedule_oldest_ready();
+    else schedule_random();
   endfunction
 
   virtual function void committed(nb_tb_inst inst);
@@ -265,6 +476,37 @@ class nb_tb_prog_run extends nb_tb_directed;
                            op.describe(), seen, op.expected,
                            nb_tb_pick(op.kind == `NB_OP_SC, ", later values no longer follow the log",
                                       "")));
+  endfunction
+
+  function void report_issue_order();
+    bit [63:0] pcs[$];
+    int        counts[$];
+    int        best;
+    string     line;
+
+    $display("issue: %s order, %0d load issues, %0d ahead of an older store address (%0d with its address operand not ready, %0d waiting for the store-address port)",
+             nb_tb_pick(age_ordered, "age-ordered", "random"), loads_issued,
+             ahead_operand + ahead_port, ahead_operand, ahead_port);
+    $display("issue: %0d more load issues behind an older store address still in a DTLB miss",
+             ahead_translation);
+    if (age_ordered)
+      $display("issue: store-address port held by the LSU in %0d cycles, ready stores waited %0d op-cycles",
+               sta_busy_cycles, sta_ready_waiting);
+
+    // Oldest unissued store address of those loads, by pc
+    foreach (ahead_of_pc[pc]) begin
+      pcs.push_back(pc);
+      counts.push_back(ahead_of_pc[pc]);
+    end
+    line = "";
+    for (int n = 0; n < TOP_STORES && pcs.size() > 0; n++) begin
+      best = 0;
+      foreach (counts[k]) if (counts[k] > counts[best]) best = k;
+      line = {line, $sformatf(" pc %0h (%0d)", pcs[best], counts[best])};
+      pcs.delete(best);
+      counts.delete(best);
+    end
+    if (line != "") $display("issue: stores passed most often:%s", line);
   endfunction
 
   virtual task final_check();
@@ -308,6 +550,7 @@ class nb_tb_prog_run extends nb_tb_directed;
       nb_tb_fail($sformatf("trace %s: no committed load counted", trace.name));
       return;
     end
+    report_issue_order();
     $display("prog %s: %0d replays in %0d committed loads, %0d.%0d per thousand (target at most %0d)",
              trace.name, replays, loads, replays * 1000 / loads, (replays * 10000 / loads) % 10,
              REPLAY_LIMIT_PER_MILLE);

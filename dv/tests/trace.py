@@ -210,6 +210,66 @@ def decode_compressed(word):
 
 
 # ----------------------------------------------------------------------------
+# Register flow of other instructions, to follow addresses and data back to loads
+# ----------------------------------------------------------------------------
+NO_WRITE = (0, ())
+
+
+def register_flow(word, length):
+    """Return the destination and source registers of a non-memory instruction."""
+    if length == 2:
+        return compressed_flow(word)
+
+    opcode = word & 0x7F
+    rd     = bits(word, 11, 7)
+    rs1    = bits(word, 19, 15)
+    rs2    = bits(word, 24, 20)
+    if opcode in (0x37, 0x17, 0x6F, 0x67):
+        return rd, ()
+    if opcode in (0x13, 0x1B):
+        return rd, (rs1,)
+    if opcode in (0x33, 0x3B):
+        return rd, (rs1, rs2)
+    if opcode == 0x73:
+        return (rd, ()) if bits(word, 14, 12) != 0 else NO_WRITE
+    if opcode in (0x63, 0x0F):
+        return NO_WRITE
+    raise TraceError(f"instruction {word:08x} is outside RV64IMAC")
+
+
+def compressed_flow(word):
+    quadrant = word & 0x3
+    funct3   = bits(word, 15, 13)
+    rd       = bits(word, 11, 7)
+    rs2      = bits(word, 6, 2)
+    low_reg  = bits(word, 4, 2) + 8
+    high_reg = bits(word, 9, 7) + 8
+
+    if quadrant == 0 and funct3 == 0:
+        return low_reg, (2,)
+    if quadrant == 1:
+        if funct3 in (0, 1):
+            return rd, (rd,)
+        if funct3 == 2:
+            return rd, ()
+        if funct3 == 3:
+            return (2, (2,)) if rd == 2 else (rd, ())
+        if funct3 == 4:
+            if bits(word, 11, 10) < 3:
+                return high_reg, (high_reg,)
+            return high_reg, (high_reg, low_reg)
+        return NO_WRITE
+    if quadrant == 2:
+        if funct3 == 0:
+            return rd, (rd,)
+        if funct3 == 4:
+            if rs2 == 0:
+                return (1, ()) if bits(word, 12, 12) and rd != 0 else NO_WRITE
+            return (rd, (rs2,)) if not bits(word, 12, 12) else (rd, (rd, rs2))
+    raise TraceError(f"compressed instruction {word:04x} is outside RV64IMAC")
+
+
+# ----------------------------------------------------------------------------
 # Atomic memory function
 # ----------------------------------------------------------------------------
 def amo_result(function, old, operand, size):
@@ -271,7 +331,7 @@ def states(log):
 def record(op, before, after, pc):
     kind = op["kind"]
     line = dict(kind=kind, vaddr=0, size=0, value=0, signed=0, function=0,
-                aq=0, rl=0, data=0, written=0, pc=pc)
+                aq=0, rl=0, data=0, written=0, pc=pc, addr_dep=-1, data_dep=-1)
     if kind in ("FENCE", "FENCE_TSO"):
         line["function"] = op["function"]
         return line
@@ -280,7 +340,8 @@ def record(op, before, after, pc):
     mask = (1 << (size * 8)) - 1
     line.update(vaddr=(before[op["rs1"]] + op["offset"]) & MASK_64, size=size,
                 signed=op.get("signed", 0), aq=op.get("aq", 0), rl=op.get("rl", 0),
-                function=op.get("function", 0))
+                function=op.get("function", 0), addr_dep=op["addr_dep"],
+                data_dep=op["data_dep"])
 
     if "rd" in op:
         if op["rd"] == 0:
@@ -299,7 +360,13 @@ def record(op, before, after, pc):
 
 
 def memory_ops(log):
-    pending, executed = None, 0
+    """Yield memory ops in program order with the youngest load behind each operand.
+
+    A register's source is the youngest load, LR, SC or AMO whose value reached it
+    through any chain of other instructions, or -1.
+    """
+    pending, executed, count = None, 0, 0
+    source = [-1] * 32
     for pc, registers, encodings in states(log):
         executed += 1
         if pending is not None:
@@ -310,7 +377,16 @@ def memory_ops(log):
             raise TraceError(f"no encoding logged for pc {pc:x}")
         op = decode(*encodings[pc])
         if op is None:
+            rd, reads = register_flow(*encodings[pc])
+            if rd != 0:
+                source[rd] = max((source[r] for r in reads), default=-1)
             continue
+
+        op["addr_dep"] = source[op["rs1"]] if "rs1" in op else -1
+        op["data_dep"] = source[op["rs2"]] if "rs2" in op else -1
+        if op.get("rd", 0) != 0:
+            source[op["rd"]] = count
+        count += 1
         if op["kind"] in ("FENCE", "FENCE_TSO"):
             yield record(op, registers, registers, pc)
         else:
@@ -332,7 +408,7 @@ def write_trace(name, segments, ops, path):
         for count, op in enumerate(ops, 1):
             out.write(f"{count - 1} {op['kind']} {op['vaddr']:016x} {op['size']} {op['value']:016x} "
                       f"{op['signed']} {op['function']:02x} {op['aq']} {op['rl']} {op['data']:016x} "
-                      f"{op['written']:016x} {op['pc']:016x}\n")
+                      f"{op['written']:016x} {op['pc']:016x} {op['addr_dep']} {op['data_dep']}\n")
         out.write(f"END {count}\n")
     return count
 
@@ -353,11 +429,14 @@ def read_trace(path):
                 end = int(fields[1])
             elif fields[0] != "PROG":
                 keys = ("index", "kind", "vaddr", "size", "value", "signed", "function",
-                        "aq", "rl", "data", "written", "pc")
+                        "aq", "rl", "data", "written", "pc", "addr_dep", "data_dep")
+                if len(fields) != len(keys):
+                    raise TraceError(f"{path.name}: {len(fields)} of {len(keys)} op fields")
                 op = dict(zip(keys, fields))
-                for key in keys[2:]:
+                for key in keys[2:12]:
                     op[key] = int(op[key], 16)
-                op["index"] = int(op["index"])
+                for key in ("index", "addr_dep", "data_dep"):
+                    op[key] = int(op[key])
                 ops.append(op)
     return image, ops, end
 
@@ -387,6 +466,11 @@ def check(path):
     for position, op in enumerate(ops):
         if op["index"] != position:
             raise TraceError(f"{path.name}: op {position} carries index {op['index']}")
+        for key in ("addr_dep", "data_dep"):
+            source = op[key]
+            if source != -1 and not (0 <= source < position and
+                                     ops[source]["kind"] in ("LOAD", "LR", "SC", "AMO")):
+                raise TraceError(f"{path.name} op {position}: {key} {source} is no older load")
         kind = op["kind"]
         if kind in ("LOAD", "LR"):
             load(op)
