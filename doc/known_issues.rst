@@ -7,8 +7,8 @@ Known Issues
 
 Each line names a test that fails, a target that is missed or a feature that is
 not built yet, with the reason. A test named here in double back-quotes (named
-as ``top.<test>.<mode>.<seed>``) does not fail the regression. No test of the
-regression fails at present.
+as ``top.<test>.<mode>.<seed>``) does not fail the regression. The tests that
+fail are listed in 1.2.
 
 1.1 Features and Checks Not Built Yet
 -------------------------------------
@@ -31,16 +31,11 @@ project.
    * - NB-2
      - ``make test LITMUS=<shape>``
      - Depends on NB-1.
-   * - NB-3
-     - ``make test PROG=<program>`` feeding the trace through the LSU
-     - The programs and the trace builder run (``make progs``). The testbench
-       does not yet read a trace (``+TEST=prog``).
    * - NB-4
-     - Measured targets: load-to-use, two loads and one store committed in 95%
-       of cycles, replay rates on programs and under two harts
-     - Not measured. The random tests print replays per thousand committed
-       loads, but on random traffic with unresolved stores, not on the target
-       workloads.
+     - Measured target of at most 25% replays under two harts with one
+       invalidation per 50 cycles
+     - Depends on NB-1. Load-to-use, the commit rate and the program replay
+       rates are measured (see 1.2).
    * - NB-5
      - Unbounded proofs of forwarding, the replay rule and head progress
      - ``make formal`` proves load queue order by induction and checks the
@@ -56,7 +51,50 @@ project.
        uncached device for SR-4
      - Depend on NB-1. The unit tests and the protocol models cover the rules.
 
-1.2 Weaknesses
+1.2 Failing Tests and Missed Targets
+------------------------------------
+
+The tests below fail and are kept in the regression, which reports them as
+known. Each one measures a requirement that the design does not meet yet.
+
+.. list-table:: Failing tests
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - No.
+     - Test
+     - Measured and cause
+   * - KT-1
+     - ``top.replay_port.rvwmo.94``
+     - Replay reads in 20.0% of the steady cycles under the replay-all filter
+       (target 90%), 0.20 loads committed per cycle, because one load replays
+       at a time (KW-4).
+   * - KT-2
+     - ``top.replay_younger.rvwmo.97``, ``top.replay_younger.tso.98``
+     - No squash had a younger replay read in flight (0 of 16), for the same
+       cause as KT-1.
+   * - KT-3
+     - ``prog_rate.memmove.rvwmo.113``
+     - 437 replays per thousand committed loads (target 50, seeds 113 and 201
+       to 203 give 437 to 501). The byte-copy loops reach the single
+       store-address port at two stores per cycle, so younger loads issue
+       ahead of the store backlog and carry the unresolved flag.
+   * - KT-4
+     - ``prog_rate.list_walk.rvwmo.114``
+     - 121 per thousand (121 to 153). The stores to each node and the load of
+       the next pointer wait for the same pointer load, and the load often
+       issues first.
+   * - KT-5
+     - ``prog_rate.producer_consumer.rvwmo.117``
+     - 341 per thousand (272 to 341). The ring-slot store takes its address
+       from a just-loaded index, and the next load of the index issues before
+       it.
+   * - KT-6
+     - ``prog_rate.store_loop.rvwmo.115``
+     - 50.3 per thousand (7 of 139 loads, up to 86 on other seeds). Scattered
+       stores keep the store-address port busy, so younger loads pass them.
+
+1.3 Weaknesses
 --------------
 
 The items below were found by tests, probes or reading, and are not data
