@@ -35,7 +35,8 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               dr09_same_cycle_resolve.tso.30 dr13_pair_complete.rvwmo.31 \
               dr14_alloc_after_flush.tso.32 dr14_alloc_after_flush.rvwmo.33 \
               reset_first_cycle.tso.34 reset_first_cycle.rvwmo.35 sr3_full_window.tso.36 \
-              sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39
+              sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39 \
+              io_atomic.rvwmo.51 io_atomic.tso.52
 
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22

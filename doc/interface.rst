@@ -293,6 +293,12 @@ report walk-done strictly after every miss response that the walk answers. A fau
 is reported with hit high, and the physical address is then ignored. A non-canonical address (bits 63 to 47 not all equal)
 raises a page fault without regard to the DTLB response.
 
+An LR, SC or AMO whose translation hits without a fault on an IO page raises an
+access fault, cause 5 for an LR and cause 7 for an SC or AMO, with the op's own
+address. It is recorded like any other fault, so an LR is written back with
+``m_ldN_wb_fault``, an SC or AMO sends no late result, and the op never reaches
+the L1D. A misaligned or non-canonical address and a DTLB fault take precedence.
+
 4. L1D Ports
 ============
 

@@ -24,10 +24,12 @@ module nb_lsu_agu (
 
     // translation stage
     input  wire                       xl_store,
+    input  wire                       xl_atomic,
     input  wire                       xl_misaligned,
     input  wire                       xl_noncanon,
     input  wire                       tlb_hit,
     input  wire [`NB_TLB_FAULT_W-1:0] tlb_fault,
+    input  wire                       tlb_io,
     output wire                       xl_fault,
     output wire [    `NB_CAUSE_W-1:0] xl_cause
 );
@@ -83,6 +85,7 @@ module nb_lsu_agu (
     // ========================================================================
     wire                   tlb_page;
     wire                   tlb_access;
+    wire                   io_atomic;
     wire [`NB_CAUSE_W-1:0] cause_ld;
     wire [`NB_CAUSE_W-1:0] cause_st;
 
@@ -90,7 +93,11 @@ module nb_lsu_agu (
     assign tlb_page   = tlb_hit & (tlb_fault == `NB_TLB_PAGE);
     assign tlb_access = tlb_hit & (tlb_fault == `NB_TLB_ACCESS);
 
-    assign xl_fault   = xl_misaligned | xl_noncanon | tlb_page | tlb_access;
+    // LR, SC and AMO need a cacheable line to lock, so an IO page is an
+    // access fault for them
+    assign io_atomic  = xl_atomic & tlb_hit & (tlb_fault == `NB_TLB_OK) & tlb_io;
+
+    assign xl_fault   = xl_misaligned | xl_noncanon | tlb_page | tlb_access | io_atomic;
 
     // misaligned, then non-canonical and page faults, then access
     assign cause_ld   = xl_misaligned            ? `NB_CAUSE_LD_MISALIGN :

@@ -226,6 +226,7 @@ module nb_lsu_load_pipe #(
     wire [  WBYTES-1:0] l0_win_mask;
     reg                 l2_misaligned_reg;
     reg                 l2_noncanon_reg;
+    wire                l2_lr;
     wire                l2_xl_fault;
     wire [ CAUSE_W-1:0] l2_xl_cause;
 
@@ -266,10 +267,12 @@ module nb_lsu_load_pipe #(
         .misaligned   (agu_misaligned),
         .noncanon     (agu_noncanon),
         .xl_store     (1'b0),
+        .xl_atomic    (l2_lr),
         .xl_misaligned(l2_misaligned_reg),
         .xl_noncanon  (l2_noncanon_reg),
         .tlb_hit      (m_tlb_resp_hit),
         .tlb_fault    (m_tlb_resp_fault),
+        .tlb_io       (m_tlb_resp_io),
         .xl_fault     (l2_xl_fault),
         .xl_cause     (l2_xl_cause)
     );
@@ -453,7 +456,6 @@ module nb_lsu_load_pipe #(
     end
 
     // translation result
-    wire            l2_lr;
     wire            l2_io;
     wire            l2_access;
     wire [PA_W-1:0] l2_pa;

@@ -270,6 +270,7 @@ module nb_lsu_store_queue #(
     reg  [      VA_W-1:0] s2_va_reg;
     reg                   s2_misaligned_reg;
     reg                   s2_noncanon_reg;
+    wire                  s2_atomic;
     wire                  xl_fault;
     wire [   CAUSE_W-1:0] xl_cause;
 
@@ -295,10 +296,12 @@ module nb_lsu_store_queue #(
         .misaligned   (s0_misaligned),
         .noncanon     (s0_noncanon),
         .xl_store     (1'b1),
+        .xl_atomic    (s2_atomic),
         .xl_misaligned(s2_misaligned_reg),
         .xl_noncanon  (s2_noncanon_reg),
         .tlb_hit      (m_tlb_resp_hit),
         .tlb_fault    (m_tlb_resp_fault),
+        .tlb_io       (m_tlb_resp_io),
         .xl_fault     (xl_fault),
         .xl_cause     (xl_cause)
     );
@@ -481,6 +484,8 @@ module nb_lsu_store_queue #(
     assign s2_hit  = m_tlb_resp_hit & ~xl_fault;
     assign s2_miss = ~m_tlb_resp_hit & ~xl_fault;
     assign s2_line = m_tlb_resp_paddr[PA_W-1:OFF_W];
+
+    assign s2_atomic = (op_reg[s2_idx_reg] == `NB_OP_SC) | (op_reg[s2_idx_reg] == `NB_OP_AMO);
 
     reg [SQ_DEPTH-1:0] s2_sel;
     reg [SQ_DEPTH-1:0] s2_hit_lo;

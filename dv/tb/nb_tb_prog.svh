@@ -45,6 +45,7 @@ class nb_tb_cfg;
   rand bit [1:0]    filter;
 
   int unsigned      reset_count        = 0;
+  int unsigned      io_atomic_pct      = 0;
   int unsigned      split_flush_pct    = 0;
   bit               trace              = 0;
   longint           cycle_limit        = 0;
@@ -100,7 +101,8 @@ class nb_tb_cfg;
         reset_count = 3;
         return this.randomize() with { num_ops inside {[1500 : 3000]}; };
       end
-      "faults":
+      "faults": begin
+        io_atomic_pct = 20;
         return this.randomize() with {
           fault_pct inside {[3 : 8]};
           noncanonical_pct inside {[1 : 3]};
@@ -108,6 +110,7 @@ class nb_tb_cfg;
           misaligned_atomic_pct inside {[10 : 30]};
           page_cross_pct inside {[2 : 6]};
         };
+      end
       "flush": begin
         split_flush_pct = 50;
         return this.randomize() with {
@@ -156,8 +159,8 @@ class nb_tb_cfg;
              test_name, nb_tb_pick(mode, "tso", "rvwmo"), filter, num_ops, load_pct, pool_size);
     $display("cfg: cross line %0d%% page %0d%% alias %0d%% io %0d%% fault %0d%% noncanonical %0d%%",
              line_cross_pct, page_cross_pct, alias_pct, io_pct, fault_pct, noncanonical_pct);
-    $display("cfg: atomics %0d%% (misaligned %0d%%) fences %0d%%", atomic_pct,
-             misaligned_atomic_pct, fence_pct);
+    $display("cfg: atomics %0d%% (misaligned %0d%%, IO %0d%%) fences %0d%%", atomic_pct,
+             misaligned_atomic_pct, io_atomic_pct, fence_pct);
     $display("cfg: wrong path %0d%% of allocation cycles, tag gaps up to %0d", wrong_path_pct,
              gap_max);
     $display("cfg: flush %0d/1000 inv %0d/1000 mshrs %0d retry %0d%% warm %0d%% tlb miss %0d%%",
@@ -422,6 +425,13 @@ class nb_tb_gen;
         op.fault_vaddr.push_back(start[h]);
       end
     end
+
+    // An atomic on an IO page that translated cleanly is an access fault
+    if (op.is_atomic() && op.io && !op.fault) begin
+      op.fault = 1'b1;
+      op.fault_cause.push_back(store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS);
+      op.fault_vaddr.push_back(op.vaddr());
+    end
   endfunction
 
   function nb_tb_op make_op(int index);
@@ -488,9 +498,11 @@ class nb_tb_gen;
     return op;
   endfunction
 
-  // Naturally aligned in ordinary memory unless a misaligned one is wanted
+  // Naturally aligned in ordinary memory unless a misaligned or an IO one is wanted
   function bit [63:0] gen_atomic_vaddr(bit [1:0] size);
     bit [63:0] vaddr;
+    if (cfg.io_atomic_pct > 0 && $urandom_range(99) < cfg.io_atomic_pct)
+      return io_page + {$urandom_range(3), 6'h0} + ($urandom_range(63) & ~((1 << size) - 1));
     vaddr = pool[$urandom_range(pool.size() - 1)];
     vaddr = vaddr & ~64'((1 << size) - 1);
     if ($urandom_range(99) < cfg.misaligned_atomic_pct) vaddr = vaddr + $urandom_range(3, 1);

@@ -32,6 +32,7 @@ typedef class nb_tb_dr14;
 typedef class nb_tb_reset_first;
 typedef class nb_tb_sr3;
 typedef class nb_tb_sr5;
+typedef class nb_tb_io_atomic;
 
 // ----------------------------------------------------------------------------
 // Environment with exact issue timing, op groups and hooks
@@ -104,7 +105,7 @@ class nb_tb_directed extends nb_tb_env;
     return test inside {"dr01_sb_refusal", "dr02_wake_race", "dr04_squash_commit",
                         "dr07_store_tlb", "dr09_same_cycle_resolve", "dr13_pair_complete",
                         "dr14_alloc_after_flush", "reset_first_cycle", "sr3_full_window",
-                        "sr5_mode_change"};
+                        "sr5_mode_change", "io_atomic"};
   endfunction
 
   static task start(virtual nb_lsu_if vif, string test);
@@ -119,6 +120,7 @@ class nb_tb_directed extends nb_tb_env;
       "dr14_alloc_after_flush":  begin nb_tb_dr14 t = new(vif); directed = t; end
       "reset_first_cycle":       begin nb_tb_reset_first t = new(vif); directed = t; end
       "sr3_full_window":         begin nb_tb_sr3 t = new(vif); directed = t; end
+      "io_atomic":               begin nb_tb_io_atomic t = new(vif); directed = t; end
       default:                   begin nb_tb_sr5 t = new(vif); directed = t; end
     endcase
     directed.apb.drive_idle();

@@ -1021,3 +1021,135 @@ class nb_tb_sr5 extends nb_tb_directed;
   endtask
 
 endclass
+
+// ----------------------------------------------------------------------------
+// LR, SC and AMO to an IO page, on every AGU that carries them
+// ----------------------------------------------------------------------------
+class nb_tb_io_atomic extends nb_tb_directed;
+
+  localparam int ROUNDS = 9;
+
+  bit [`NB_PA_W-13:0] io_ppn;
+  int                 io_ops[$];
+  int                 lr_on_pipe[2];
+  int                 sc_faults;
+  int                 amo_faults;
+  bit                 ld_req_seen[2];
+
+  function new(virtual nb_lsu_if vif);
+    super.new(vif);
+  endfunction
+
+  function bit [63:0] io_word(bit [1:0] size);
+    return gen.io_page + {$urandom_range(3), 6'h0} + ($urandom_range(63) & ~((1 << size) - 1));
+  endfunction
+
+  function int add_io_atomic(bit [2:0] kind, bit [7:0] func = 8'h00);
+    bit [1:0] size;
+    int       index;
+    size                     = $urandom_range(1) ? `NB_SZ_DOUBLE : `NB_SZ_WORD;
+    index                    = add_op(kind, io_word(size), size, 0, size == `NB_SZ_WORD);
+    program_ops[index].func  = func;
+    program_ops[index].aq    = $urandom_range(1);
+    program_ops[index].rl    = $urandom_range(1);
+    if (!program_ops[index].fault)
+      $fatal(1, "testbench: %s on the IO page expects no fault", program_ops[index].describe());
+    io_ops.push_back(index);
+    return index;
+  endfunction
+
+  virtual function void build_program();
+    bit [63:0] line;
+
+    io_ppn = gen.pagemap.pages[gen.io_page[63:12]].ppn;
+    for (int r = 0; r < ROUNDS; r++) begin
+      // LR alone, so pipe 0 takes it
+      begin_group();
+      void'(add_io_atomic(`NB_OP_LR));
+      end_group();
+
+      // LR beside an older load, so the pair usually splits over both pipes
+      line = fresh_line(r % 3, 0);
+      warm_va(line);
+      begin_group();
+      void'(add_load(line));
+      void'(add_io_atomic(`NB_OP_LR));
+      void'(add_load(line + 8));
+      end_group();
+
+      // SC and AMO on the store-address AGU, younger ops behind the trap
+      line = fresh_line(r % 3, 1);
+      warm_va(line);
+      begin_group();
+      void'(add_store(line));
+      void'(add_io_atomic(`NB_OP_SC));
+      void'(add_load(line));
+      end_group();
+
+      begin_group();
+      void'(add_io_atomic(`NB_OP_AMO, 8'(r % (`NB_AMO_MAXU + 1))));
+      void'(add_store(line + 16));
+      end_group();
+
+      begin_group();
+      void'(add_load(line));
+      void'(add_io_atomic(`NB_OP_AMO, 8'((r + 4) % (`NB_AMO_MAXU + 1))));
+      void'(add_io_atomic(`NB_OP_SC));
+      end_group();
+    end
+  endfunction
+
+  virtual function void start_group(int index);
+    release_group(index, cycle + 1);
+  endfunction
+
+  // No request of any port may reach the IO page
+  virtual function void every_cycle();
+    bit                 ld_req[2];
+    bit                 ld_kill[2];
+    bit [`NB_PA_W-13:0] ld_ppn[2];
+    bit [`NB_PA_W-1:0]  line_pa;
+
+    ld_req[0]  = vif.m_l1ld0_req_valid;
+    ld_req[1]  = vif.m_l1ld1_req_valid;
+    ld_kill[0] = vif.m_l1ld0_tag_kill;
+    ld_kill[1] = vif.m_l1ld1_tag_kill;
+    ld_ppn[0]  = vif.m_l1ld0_tag_ppn;
+    ld_ppn[1]  = vif.m_l1ld1_tag_ppn;
+    for (int p = 0; p < 2; p++) begin
+      if (ld_req_seen[p] && !ld_kill[p] && ld_ppn[p] == io_ppn)
+        nb_tb_fail($sformatf("load read port %0d: request to the IO page not killed", p));
+      ld_req_seen[p] = ld_req[p];
+    end
+    if (vif.m_l1rp_req_valid && vif.m_l1rp_req_addr[`NB_PA_W-1:12] == io_ppn)
+      nb_tb_fail($sformatf("replay read port: kind %0d request to the IO page at %h",
+                           vif.m_l1rp_req_kind, vif.m_l1rp_req_addr));
+    line_pa = {vif.m_l1wr_req_line, 6'h0};
+    if (vif.m_l1wr_req_valid && line_pa[`NB_PA_W-1:12] == io_ppn)
+      nb_tb_fail($sformatf("line-write port: write to the IO page line %h", vif.m_l1wr_req_line));
+  endfunction
+
+  // The reference model already checked cause, address and the oldest-fault register
+  virtual function void committed(nb_tb_inst inst);
+    if (!(inst.op.index inside {io_ops})) return;
+    if (!inst.op.fault)
+      nb_tb_fail($sformatf("%s on the IO page committed without a fault", inst.op.describe()));
+    case (inst.op.kind)
+      `NB_OP_LR:  lr_on_pipe[inst.pipe]++;
+      `NB_OP_SC:  sc_faults++;
+      default:    amo_faults++;
+    endcase
+  endfunction
+
+  virtual task final_check();
+    $display("IO-page faults: LR on pipe 0 %0d, on pipe 1 %0d, SC %0d, AMO %0d", lr_on_pipe[0],
+             lr_on_pipe[1], sc_faults, amo_faults);
+    if (lr_on_pipe[0] == 0) nb_tb_fail("no faulting LR was taken by load pipe 0");
+    if (lr_on_pipe[1] == 0) nb_tb_fail("no faulting LR was taken by load pipe 1");
+    if (sc_faults == 0) nb_tb_fail("no SC faulted on the IO page");
+    if (amo_faults == 0) nb_tb_fail("no AMO faulted on the IO page");
+    if (rob.traps < io_ops.size())
+      nb_tb_fail($sformatf("%0d traps for %0d IO-page atomics", rob.traps, io_ops.size()));
+  endtask
+
+endclass

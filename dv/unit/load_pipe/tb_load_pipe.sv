@@ -476,6 +476,9 @@ module tb_load_pipe;
             end else if (!half_tlb_miss[h] && tlb_fault.exists(vpn)) begin
                 half_fault[h] = 1;
                 half_cause[h] = tlb_fault[vpn] == `NB_TLB_PAGE ? `NB_CAUSE_LD_PAGE : `NB_CAUSE_LD_ACCESS;
+            end else if (lr && !half_tlb_miss[h] && tlb_io.exists(vpn)) begin
+                half_fault[h] = 1;
+                half_cause[h] = `NB_CAUSE_LD_ACCESS;
             end
             if (!half_tlb_miss[h]) half_io[h] = tlb_io.exists(vpn);
             mask = ((64'h1 << half_bytes[h]) - 1) << half_pa[h][5:0];

@@ -462,6 +462,10 @@ module tb_store_queue #(
                     cause = `NB_CAUSE_ST_ACCESS;
                     return 1;
                 end
+                if (pages[p].io && (ent[i].op == `NB_OP_SC || ent[i].op == `NB_OP_AMO)) begin
+                    cause = `NB_CAUSE_ST_ACCESS;
+                    return 1;
+                end
             end
             return 0;
         endfunction
