@@ -76,6 +76,8 @@ module nb_lsu_fv_order (
     logic [      2:0] cready;
     logic [      2:0] lq_commit_n;
     logic [PTR_W-1:0] used;
+    logic [PTR_W-1:0] held;
+    logic             recover;
     logic [PTR_W-1:0] checked;
 
     assign head_tag    = base_tag - 8'd1;
@@ -83,6 +85,11 @@ module nb_lsu_fv_order (
     assign flush_tag   = base_tag + TAG_W'(flush_at);
     assign in_flight   = next_tag - base_tag;
     assign used        = tail_ptr - head_ptr;
+
+    // The tail moves back in the cycle after a flush, so the entries held then
+    // are counted from the ROB model.
+    assign recover     = u_queue_ctrl.recover_reg;
+    assign held        = recover ? PTR_W'(in_flight) : used;
     assign checked     = chk_ptr - head_ptr;
 
     always_comb begin
@@ -109,7 +116,7 @@ module nb_lsu_fv_order (
         for (int p = 0; p < 2; p++) begin
             logic [IDX_W-1:0] at;
             at = wr_idx[p*2+:2];
-            assume (!wr_valid[p] || (IDX_W'(at - head_ptr[IDX_W-1:0]) < used));
+            assume (!wr_valid[p] || (IDX_W'(at - head_ptr[IDX_W-1:0]) < held));
         end
         assume (!(&wr_valid) || (wr_idx[1:0] != wr_idx[3:2]));
     end
@@ -117,7 +124,7 @@ module nb_lsu_fv_order (
     // the in-order check moves forward inside the queue
     logic [PTR_W-1:0] chk_moved;
 
-    assign chk_moved = (check_step <= (tail_ptr - chk_ptr)) ? chk_ptr + check_step : chk_ptr;
+    assign chk_moved = (check_step <= (held - checked)) ? chk_ptr + check_step : chk_ptr;
 
     always_ff @(posedge clk) begin
         if (rst) begin
@@ -357,8 +364,8 @@ module nb_lsu_fv_order (
         for (int i = 0; i < 4; i++) begin
             tag[i]      = u_load_queue.u_entries.tag_reg[i];
             offset[i]   = IDX_W'(i - head_ptr[IDX_W-1:0]);
-            in_queue[i] = ({1'b0, offset[i]} < used);
-            kept        = kept + (IDX_W + 1)'(valid[i] && !remove[i]);
+            in_queue[i] = ({1'b0, offset[i]} < held);
+            kept        = kept + (IDX_W + 1)'(valid[i]);
         end
 
         for (int i = 0; i < 4; i++) begin
@@ -390,10 +397,11 @@ module nb_lsu_fv_order (
             assert (&suffix_ok);
             assert (&alloc_ok);
             assert (&commit_ok);
-            assert (!flush_valid || (flush_keep == kept));
+            assert (!recover || (flush_keep == kept));
             assert (lq_commit_n == commit_n);
             assert (used <= 3'd4);
-            assert (TAG_W'(used) == in_flight);
+            assert (recover || (TAG_W'(used) == in_flight));
+            assert (!recover || (in_flight <= TAG_W'(used)));
             assert (checked <= used);
             assert (cready <= checked);
             assert (lq_free <= 3'd4 - used);

@@ -197,7 +197,9 @@ module nb_lsu_load_queue_entries #(
     reg  [      LQ_PTR_W-1:0] new_tail;
 
     // Kept entries form one run from the head, so the count follows from the
-    // last kept entry instead of a population count.
+    // last kept entry instead of a population count. It is taken from the
+    // registered valid bits, so it holds in the cycle after a flush, and the
+    // flush cycle itself only clears the removed entries.
     reg  [      LQ_DEPTH-1:0] kept;
     reg  [      LQ_DEPTH-1:0] kept_last;
     reg  [      LQ_IDX_W-1:0] last_idx;
@@ -228,7 +230,7 @@ module nb_lsu_load_queue_entries #(
 
         for (i = 0; i < LQ_DEPTH; i = i + 1) begin
             remove[i] = flush_valid && valid_reg[i] && ((tag_reg[i] - head_tag) >= flush_age);
-            kept[i]   = valid_reg[i] && !remove[i];
+            kept[i]   = valid_reg[i];
         end
 
         last_idx = {LQ_IDX_W{1'b0}};
@@ -256,8 +258,8 @@ module nb_lsu_load_queue_entries #(
         new_tail = lq_ptr_add(head_ptr, keep_count);
     end
 
-    // The count includes entries that commit in the flush cycle, so the new
-    // tail is the head of the flush cycle plus this count.
+    // Nothing commits in the cycle after a flush, so the new tail is the head
+    // of that cycle plus this count.
     assign flush_keep = keep_count;
 
     assign flush_tail = new_tail;

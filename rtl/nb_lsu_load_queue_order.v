@@ -94,6 +94,7 @@ module nb_lsu_load_queue_order #(
     // Ordering pointer
     // ========================================================================
     reg  [LQ_PTR_W-1:0] ord_ptr_reg;
+    reg                 recover_reg;
     reg  [LQ_PTR_W-1:0] ord_ptr_next;
     reg  [LQ_IDX_W-1:0] ord_idx                                       [0:3];
     reg  [         3:0] ord_old;
@@ -128,8 +129,11 @@ module nb_lsu_load_queue_order #(
             end
         end
 
+        // Pulled back in the cycle after a flush, when the kept entries are
+        // counted. Removed entries are no longer done by then, so the pointer
+        // cannot pass them again.
         ord_ptr_next = lq_ptr_add(ord_ptr_reg, ord_step);
-        if (flush_valid && (lq_ptr_dist(ord_ptr_next, head_ptr) > keep_count)) begin
+        if (recover_reg && (lq_ptr_dist(ord_ptr_next, head_ptr) > keep_count)) begin
             ord_ptr_next = new_tail;
         end
 
@@ -156,8 +160,10 @@ module nb_lsu_load_queue_order #(
     always @(posedge clk) begin
         if (rst) begin
             ord_ptr_reg <= {LQ_PTR_W{1'b0}};
+            recover_reg <= 1'b0;
         end else begin
             ord_ptr_reg <= ord_ptr_next;
+            recover_reg <= flush_valid;
         end
     end
 

@@ -39,7 +39,7 @@ module nb_lsu_queue_ctrl #(
     output wire [            2:0] lq_commit_n,
     output wire [            2:0] sq_commit_n,
 
-    // flush
+    // flush, and the kept entries counted in the cycle after it
     input wire              flush_valid,
     input wire [LQ_IDX_W:0] lq_flush_keep,
     input wire [SQ_IDX_W:0] sq_flush_keep,
@@ -170,6 +170,7 @@ module nb_lsu_queue_ctrl #(
     reg     [      CNT_W-1:0] lq_free_reg;
     reg     [      CNT_W-1:0] sq_free_reg;
     reg                       free_forced_reg;
+    reg                       recover_reg;
     reg     [      CNT_W-1:0] cready_lq_reg;
     reg     [      CNT_W-1:0] cready_sq_reg;
     reg                       fault_valid_reg;
@@ -189,8 +190,9 @@ module nb_lsu_queue_ctrl #(
     // Allocation
     // ========================================================================
     // No allocation is taken in a flush cycle, because every op the ROB
-    // offers then is younger than the flush tag.
-    wire                      alloc_allowed = ~rst & ~flush_valid;
+    // offers then is younger than the flush tag, nor while the tails are
+    // recovered in the cycle after it.
+    wire                      alloc_allowed = ~rst & ~flush_valid & ~recover_reg;
 
     wire    [      SLOTS-1:0] slot_lq;
     wire    [      SLOTS-1:0] slot_sq;
@@ -290,16 +292,18 @@ module nb_lsu_queue_ctrl #(
     // ========================================================================
     // Pointers and free counts
     // ========================================================================
-    // The free counts are taken from the tails without the flush, because
-    // they are forced to zero after a flush and the keep counts arrive late.
+    // A flush only clears the valid bits of the removed entries. The queues
+    // count the kept entries from their registered valid bits in the next
+    // cycle, and the tails move back then. Nothing is allocated or committed
+    // in that cycle, because the free and ready counts read zero.
     wire [LQ_PTR_W-1:0] lq_tail_alloc = lq_advance(
         lq_tail_reg, {{(LQ_IDX_W + 1 - CNT_W) {1'b0}}, lq_alloc_n}
     );
     wire [SQ_PTR_W-1:0] sq_tail_alloc = sq_advance(
         sq_tail_reg, {{(SQ_IDX_W + 1 - CNT_W) {1'b0}}, sq_alloc_n}
     );
-    wire [LQ_IDX_W:0] lq_next_used = lq_used(lq_head_next, lq_tail_alloc);
-    wire [SQ_IDX_W:0] sq_next_used = sq_used(sq_head_next, sq_tail_alloc);
+    wire [LQ_IDX_W:0] lq_next_used = lq_used(lq_head_next, lq_tail_next);
+    wire [SQ_IDX_W:0] sq_next_used = sq_used(sq_head_next, sq_tail_next);
     wire [LQ_IDX_W:0] lq_next_room = LQ_DEPTH_CNT - lq_next_used;
     wire [SQ_IDX_W:0] sq_next_room = SQ_DEPTH_CNT - sq_next_used;
 
@@ -308,10 +312,13 @@ module nb_lsu_queue_ctrl #(
         sq_cmt_next  = sq_advance(sq_cmt_reg, {{(SQ_IDX_W + 1 - CNT_W) {1'b0}}, sq_commit_n});
         sq_head_next = sq_advance(sq_head_reg, {{SQ_IDX_W{1'b0}}, sq_drain});
 
-        // tails move back to the first removed entry
-        if (flush_valid) begin
+        // tails move back past the last kept entry
+        if (recover_reg) begin
             lq_tail_next = lq_advance(lq_head_reg, lq_flush_keep);
             sq_tail_next = sq_advance(sq_head_reg, sq_flush_keep);
+        end else if (flush_valid) begin
+            lq_tail_next = lq_tail_reg;
+            sq_tail_next = sq_tail_reg;
         end else begin
             lq_tail_next = lq_tail_alloc;
             sq_tail_next = sq_tail_alloc;
@@ -342,6 +349,7 @@ module nb_lsu_queue_ctrl #(
             lq_free_reg     <= {CNT_W{1'b0}};
             sq_free_reg     <= {CNT_W{1'b0}};
             free_forced_reg <= 1'b1;
+            recover_reg     <= 1'b0;
             cready_lq_reg   <= {CNT_W{1'b0}};
             cready_sq_reg   <= {CNT_W{1'b0}};
         end else begin
@@ -353,6 +361,7 @@ module nb_lsu_queue_ctrl #(
             lq_free_reg     <= flush_valid ? {CNT_W{1'b0}} : lq_free_next;
             sq_free_reg     <= flush_valid ? {CNT_W{1'b0}} : sq_free_next;
             free_forced_reg <= flush_valid;
+            recover_reg     <= flush_valid;
             cready_lq_reg   <= flush_valid ? {CNT_W{1'b0}} : lq_ready_n;
             cready_sq_reg   <= flush_valid ? {CNT_W{1'b0}} : sq_ready_n;
         end

@@ -219,6 +219,9 @@ module nb_lsu_store_queue #(
     reg [SQ_DEPTH-1:0] remove;
     reg [  SQ_IDX_W:0] keep_count;
 
+    // The flush cycle only clears the removed entries. The kept entries are
+    // counted from the registered valid bits in the next cycle, when queue
+    // control moves the tail back.
     always @* begin : b_flush
         integer fi;
 
@@ -226,7 +229,7 @@ module nb_lsu_store_queue #(
         for (fi = 0; fi < SQ_DEPTH; fi = fi + 1) begin
             remove[fi] = uncommitted[fi] & flush_valid &
                          younger_eq(tag_reg[fi], flush_tag, head_tag);
-            keep_count = keep_count + {{SQ_IDX_W{1'b0}}, valid_reg[fi] & ~remove[fi]};
+            keep_count = keep_count + {{SQ_IDX_W{1'b0}}, valid_reg[fi]};
         end
     end
 

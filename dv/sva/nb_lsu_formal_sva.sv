@@ -201,6 +201,7 @@ module nb_lsu_order_sva #(
     input logic [LQ_PTR_W-1:0] chk_ptr,
     input logic [         7:0] head_tag,
     input logic                flush_valid,
+    input logic                recover,
     input logic [  LQ_IDX_W:0] flush_keep,
     input logic [         2:0] commit_n,
     input logic [LQ_DEPTH-1:0] valid_reg,
@@ -226,12 +227,17 @@ module nb_lsu_order_sva #(
     logic                at_head;
     int unsigned         kept;
 
+    // The tail moves back in the cycle after a flush, so the entries held then
+    // are the valid ones, which must still lie inside the old tail.
+    int unsigned used;
+    int unsigned held;
+
     always_comb begin
-        int unsigned used;
         int unsigned checked;
         logic        removing;
         logic [7:0]  last_age;
         used      = span(tail_ptr, head_ptr);
+        held      = recover ? $countones(valid_reg) : used;
         checked   = span(chk_ptr, head_ptr);
         ages_rise = 1'b1;
         suffix    = 1'b1;
@@ -243,17 +249,17 @@ module nb_lsu_order_sva #(
         for (int i = 0; i < LQ_DEPTH; i++) begin
             int unsigned head_offset;
             head_offset = (i + LQ_DEPTH - head_ptr[LQ_IDX_W-1:0]) % LQ_DEPTH;
-            in_queue[i] = (head_offset < used);
+            in_queue[i] = (head_offset < held);
         end
         for (int k = 0; k < LQ_DEPTH; k++) begin
             int unsigned e;
             e = (head_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
-            if (k < used) begin
+            if (k < held) begin
                 if ((k > 0) && ((tag_reg[e] - head_tag) <= last_age)) ages_rise = 1'b0;
                 last_age = tag_reg[e] - head_tag;
                 if (removing && !remove[e]) suffix = 1'b0;
                 removing = removing || remove[e];
-                if (!remove[e]) kept++;
+                kept++;
                 if (commit_hit[e] && ((k >= commit_n) || (k >= checked))) at_head = 1'b0;
             end
             if (alloc_hit[e] && valid_reg[e]) at_tail = 1'b0;
@@ -267,12 +273,14 @@ module nb_lsu_order_sva #(
 
     a_order_range :
     assert property (@(posedge clk) disable iff (rst) valid_reg == in_queue);
+    a_order_held :
+    assert property (@(posedge clk) disable iff (rst) held <= used);
     a_order_ages :
     assert property (@(posedge clk) disable iff (rst) ages_rise);
     a_order_flush_suffix :
     assert property (@(posedge clk) disable iff (rst) suffix);
     a_order_flush_keep :
-    assert property (@(posedge clk) disable iff (rst) flush_valid |-> (flush_keep == kept));
+    assert property (@(posedge clk) disable iff (rst) recover |-> (flush_keep == kept));
     a_order_alloc_tail :
     assert property (@(posedge clk) disable iff (rst) at_tail);
     a_order_commit_head :
@@ -290,6 +298,7 @@ bind nb_lsu_load_queue nb_lsu_order_sva #(
     .chk_ptr    (chk_ptr),
     .head_tag   (head_tag),
     .flush_valid(flush_valid),
+    .recover    (u_order.recover_reg),
     .flush_keep (flush_keep),
     .commit_n   (commit_n),
     .valid_reg  (u_entries.valid_reg),

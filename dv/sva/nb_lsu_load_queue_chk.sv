@@ -23,6 +23,7 @@ module nb_lsu_load_queue_chk #(
     input logic [  LQ_DEPTH-1:0] valid_reg,
     input logic [           1:0] exe_reg    [0:LQ_DEPTH-1],
     input logic [  LQ_PTR_W-1:0] ord_ptr_reg,
+    input logic                  recover,
     input logic [  LQ_DEPTH-1:0] remove,
     input logic [  LQ_DEPTH-1:0] commit_hit
 );
@@ -54,15 +55,18 @@ module nb_lsu_load_queue_chk #(
 
     always_comb begin
         int unsigned used;
+        int unsigned held;
         int unsigned passed;
+        // the tail moves back in the cycle after a flush
         used       = span(tail_ptr, head_ptr);
+        held       = recover ? $countones(valid_reg) : used;
         passed     = span(ord_ptr_reg, head_ptr);
         ord_inside = (used <= LQ_DEPTH) && (passed <= used);
         ord_ok     = 1'b1;
         for (int i = 0; i < LQ_DEPTH; i++) begin
             int unsigned offset;
             offset        = (i + LQ_DEPTH - head_ptr[LQ_IDX_W-1:0]) % LQ_DEPTH;
-            in_queue[i]   = (offset < used);
+            in_queue[i]   = (offset < held);
             before_ord[i] = (offset < passed);
             if (before_ord[i] && (exe_reg[i] != EXE_DONE)) begin
                 ord_ok = 1'b0;
@@ -99,7 +103,7 @@ module nb_lsu_load_queue_chk #(
     a_ord_inside :
     assert property (@(posedge clk) disable iff (rst) ord_inside);
     a_ord_executed :
-    assert property (@(posedge clk) disable iff (rst) ord_ok);
+    assert property (@(posedge clk) disable iff (rst) recover || ord_ok);
 
     // store leave detection relies on a head step of at most one entry
     logic [SQ_PTR_W-1:0] sq_head_last;
@@ -142,6 +146,7 @@ bind nb_lsu_load_queue nb_lsu_load_queue_chk #(
     .valid_reg  (u_entries.valid_reg),
     .exe_reg    (u_entries.exe_reg),
     .ord_ptr_reg(u_order.ord_ptr_reg),
+    .recover    (u_order.recover_reg),
     .remove     (u_entries.remove),
     .commit_hit (u_entries.commit_hit)
 );

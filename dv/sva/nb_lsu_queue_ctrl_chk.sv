@@ -22,6 +22,7 @@ module nb_lsu_queue_ctrl_chk #(
     input logic [          2:0] lq_commit_n,
     input logic [          2:0] sq_commit_n,
     input logic                 flush_valid,
+    input logic                 recover,
     input logic [`NB_TAG_W-1:0] flush_tag,
     input logic [`NB_TAG_W-1:0] head_tag,
     input logic [   LQ_IDX_W:0] lq_flush_keep,
@@ -144,13 +145,14 @@ module nb_lsu_queue_ctrl_chk #(
     // ========================================================================
     a_flush_not_head :
     assert property (@(posedge clk) disable iff (rst) flush_valid |-> (flush_tag != head_tag));
+    // kept entries are counted in the cycle after the flush, inside the old tail
     a_lq_keep_range :
     assert property (@(posedge clk) disable iff (rst)
-        flush_valid |-> (lq_flush_keep >= lq_commit_n) && (lq_flush_keep <= lq_used));
+        recover |-> (lq_flush_keep <= lq_used) && (lq_commit_n == 3'd0));
     a_sq_keep_range :
     assert property (@(posedge clk) disable iff (rst)
-        flush_valid |-> (sq_flush_keep >= sq_committed + sq_commit_n) &&
-                        (sq_flush_keep <= sq_used));
+        recover |-> (sq_flush_keep >= sq_committed) && (sq_flush_keep <= sq_used) &&
+                    (sq_commit_n == 3'd0));
 
 endmodule
 
@@ -169,6 +171,7 @@ bind nb_lsu_queue_ctrl nb_lsu_queue_ctrl_chk #(
     .lq_commit_n    (lq_commit_n),
     .sq_commit_n    (sq_commit_n),
     .flush_valid    (flush_valid),
+    .recover        (recover_reg),
     .flush_tag      (flush_tag),
     .head_tag       (head_tag),
     .lq_flush_keep  (lq_flush_keep),

@@ -352,6 +352,8 @@ module tb_load_queue_env #(
     int            m_head;
     int            m_tail;
     int            m_ord;
+    int            m_tail_port;
+    bit            m_recover;
     int            m_chk;
     int            m_sq_head;
     int            m_sq_prev;
@@ -540,7 +542,7 @@ module tb_load_queue_env #(
         calm        = ((cycle / 400) % 3 == 2);
 
         head_ptr    = ptr_enc(m_head);
-        tail_ptr    = ptr_enc(m_tail);
+        tail_ptr    = ptr_enc(m_tail_port);
         chk_ptr     = ptr_enc(m_chk);
         sq_head_ptr = sq_enc(m_sq_head);
         head_tag    = (count() > 0) ? m[at(0)].tag : next_tag;
@@ -855,17 +857,9 @@ module tb_load_queue_env #(
     // Output checks against the model, before the clock edge
     // ========================================================================
     task automatic check();
-        // flush count
-        if (flush_valid) begin
-            int keep;
-            keep = 0;
-            for (int o = 0; o < count(); o++) begin
-                if (age(m[at(o)].tag) < flush_age_v) begin
-                    keep++;
-                end
-            end
-            if (flush_keep != keep) fail($sformatf("flush_keep %0d, model %0d", flush_keep, keep));
-        end
+        // kept entries, counted in the cycle after a flush
+        if (m_recover && (flush_keep != count()))
+            fail($sformatf("flush_keep %0d, model %0d", flush_keep, count()));
 
         // head entries and counts
         for (int k = 0; k < 4; k++) begin
@@ -938,7 +932,8 @@ module tb_load_queue_env #(
         for (int k = 0; k < 4; k++) begin
             int i;
             bit v;
-            v = (ptr_dist(m_chk, m_head) + k < count());
+            // the window follows the tail port, which moves back a cycle late
+            v = (ptr_dist(m_chk, m_head) + k < ptr_dist(m_tail_port, m_head));
             i = (m_chk + k) % (2 * LQ_DEPTH) % LQ_DEPTH;
             if (win_valid[k] !== v) fail($sformatf("win_valid[%0d]", k));
             if (v) begin
@@ -1281,8 +1276,11 @@ module tb_load_queue_env #(
         if (val_rd_en) rd_expect = m[val_rd_idx].value;
 
         // pointers
-        m_head = ptr_add(m_head, commit_v);
-        m_tail = flush_valid ? new_tail : ptr_add(m_tail, prev_alloc_n);
+        // queue control moves its tail back in the cycle after a flush
+        m_head      = ptr_add(m_head, commit_v);
+        m_tail_port = flush_valid ? m_tail : ptr_add(m_tail, prev_alloc_n);
+        m_tail      = flush_valid ? new_tail : ptr_add(m_tail, prev_alloc_n);
+        m_recover = flush_valid;
 
         // checked entries advance over done ones
         begin
@@ -1311,6 +1309,8 @@ module tb_load_queue_env #(
         m_head       = 0;
         m_tail       = 0;
         m_ord        = 0;
+        m_tail_port  = 0;
+        m_recover    = 0;
         m_chk        = 0;
         m_sq_head    = 0;
         m_sq_prev    = 0;
@@ -1363,7 +1363,7 @@ module tb_load_queue_env #(
         #1;
         clear_inputs();
         head_ptr    = ptr_enc(m_head);
-        tail_ptr    = ptr_enc(m_tail);
+        tail_ptr    = ptr_enc(m_tail_port);
         chk_ptr     = ptr_enc(m_chk);
         sq_head_ptr = sq_enc(m_sq_head);
 

@@ -146,6 +146,9 @@ module tb_queue_ctrl;
     int                       sq_committed;
     longint                   lq_head_abs;
     longint                   sq_head_abs;
+    longint                   lq_tail_abs;
+    longint                   sq_tail_abs;
+    bit                       exp_recover;
     logic   [      TAG_W-1:0] next_tag;
     int                       last_group;
 
@@ -205,6 +208,9 @@ module tb_queue_ctrl;
         sq_committed    = 0;
         lq_head_abs     = 0;
         sq_head_abs     = 0;
+        lq_tail_abs     = 0;
+        sq_tail_abs     = 0;
+        exp_recover     = 0;
         next_tag        = TAG_W'($urandom);
         last_group      = 0;
         exp_lq_free     = 0;
@@ -240,16 +246,14 @@ module tb_queue_ctrl;
         if (!rst) begin
             if (lq_head_ptr !== lq_ptr_of(lq_head_abs))
                 fail($sformatf("lq head %h exp %h", lq_head_ptr, lq_ptr_of(lq_head_abs)));
-            if (lq_tail_ptr !== lq_ptr_of(lq_head_abs + lq.size()))
-                fail($sformatf("lq tail %h exp %h", lq_tail_ptr, lq_ptr_of(lq_head_abs + lq.size())
-                     ));
+            if (lq_tail_ptr !== lq_ptr_of(lq_tail_abs))
+                fail($sformatf("lq tail %h exp %h", lq_tail_ptr, lq_ptr_of(lq_tail_abs)));
             if (sq_head_ptr !== sq_ptr_of(sq_head_abs)) fail("sq head");
             if (sq_cmt_ptr !== sq_ptr_of(sq_head_abs + sq_committed)) fail("sq cmt");
-            if (sq_tail_ptr !== sq_ptr_of(sq_head_abs + sq.size()))
-                fail($sformatf("sq tail %h exp %h", sq_tail_ptr, sq_ptr_of(sq_head_abs + sq.size())
-                     ));
-            if (lq_empty !== (lq.size() == 0)) fail("lq empty");
-            if (sq_empty !== (sq.size() == 0)) fail("sq empty");
+            if (sq_tail_ptr !== sq_ptr_of(sq_tail_abs))
+                fail($sformatf("sq tail %h exp %h", sq_tail_ptr, sq_ptr_of(sq_tail_abs)));
+            if (lq_empty !== (lq_tail_abs == lq_head_abs)) fail("lq empty");
+            if (sq_empty !== (sq_tail_abs == sq_head_abs)) fail("sq empty");
             if (m_fault_valid !== exp_fault_valid) fail("fault valid");
             if (exp_fault_valid && ((m_fault_tag !== exp_fault_tag) ||
                                     (m_fault_cause !== exp_fault_cause) ||
@@ -365,16 +369,14 @@ module tb_queue_ctrl;
                     ftag = rob[pick-1].tag + 1;
             end
         end
+        // the queues count their kept entries in the cycle after a flush
         fage    = age_of(ftag, htag);
-        lq_keep = 0;
-        foreach (lq[i]) if (age_of(lq[i].tag, htag) < fage) lq_keep++;
-        sq_keep = sq_committed;
-        for (int i = sq_committed; i < sq.size(); i++)
-            if (age_of(sq[i].tag, htag) < fage) sq_keep++;
+        lq_keep = lq.size();
+        sq_keep = sq.size();
         flush_valid   = do_flush;
         flush_tag     = do_flush ? ftag : TAG_W'($urandom);
-        lq_flush_keep = do_flush ? (LQ_IDX_W + 1)'(lq_keep) : (LQ_IDX_W + 1)'($urandom);
-        sq_flush_keep = do_flush ? (SQ_IDX_W + 1)'(sq_keep) : (SQ_IDX_W + 1)'($urandom);
+        lq_flush_keep = exp_recover ? (LQ_IDX_W + 1)'(lq_keep) : (LQ_IDX_W + 1)'($urandom);
+        sq_flush_keep = exp_recover ? (SQ_IDX_W + 1)'(sq_keep) : (SQ_IDX_W + 1)'($urandom);
         if (do_flush) flushes++;
 
         // drain of a committed store
@@ -521,6 +523,11 @@ module tb_queue_ctrl;
             model_reset();
             return;
         end
+        // tails move back in the cycle after a flush and hold in a flush cycle
+        if (exp_recover) begin
+            lq_tail_abs = lq_head_abs + lq_keep;
+            sq_tail_abs = sq_head_abs + sq_keep;
+        end
         commits += n_commit;
         repeat (n_commit) void'(rob.pop_front());
         repeat (n_commit_lq) void'(lq.pop_front());
@@ -553,6 +560,11 @@ module tb_queue_ctrl;
         end
         last_group      = group.size();
 
+        if (!exp_recover && !do_flush) begin
+            lq_tail_abs = lq_head_abs + lq.size();
+            sq_tail_abs = sq_head_abs + sq.size();
+        end
+        exp_recover     = do_flush;
         exp_forced      = do_flush;
         exp_lq_free     = do_flush ? 0 : min4(LQ_DEPTH - lq.size());
         exp_sq_free     = do_flush ? 0 : min4(SQ_DEPTH - sq.size());

@@ -699,6 +699,7 @@ module tb_store_queue #(
     // Per-cycle model update, checks and drive
     // ========================================================================
     bit          flush_now;
+    bit          flushed_last;
     logic [ 7:0] flush_tag_now;
     int          commit_now;
     int          alloc_n_now;
@@ -799,9 +800,11 @@ module tb_store_queue #(
                     keep++;
                 end
             end
-            if (flush_keep !== keep)
-                fail($sformatf("flush_keep %0d expected %0d", flush_keep, keep));
         end
+
+        // kept entries, counted in the cycle after a flush
+        if (flushed_last && (flush_keep !== m.count()))
+            fail($sformatf("flush_keep %0d expected %0d", flush_keep, m.count()));
 
         // --------------------------------------------------------------------
         // Resolve and fault events
@@ -915,6 +918,7 @@ module tb_store_queue #(
         if (commit_now > m.uncommitted()) fail("tb committed past the tail");
         m.cmt = ptr_add(m.cmt, commit_now);
 
+        flushed_last = flush_now;
         if (flush_now) begin
             int keep;
             keep = 0;
@@ -1306,6 +1310,7 @@ module tb_store_queue #(
         sta_drv          = 0;
         std_drv          = 0;
         flush_now        = 0;
+        flushed_last     = 0;
         commit_now       = 0;
         alloc_n_now      = 0;
         cready           = 0;
