@@ -302,10 +302,20 @@ module nb_lsu_queue_ctrl #(
     wire [SQ_PTR_W-1:0] sq_tail_alloc = sq_advance(
         sq_tail_reg, {{(SQ_IDX_W + 1 - CNT_W) {1'b0}}, sq_alloc_n}
     );
-    wire [LQ_IDX_W:0] lq_next_used = lq_used(lq_head_next, lq_tail_next);
-    wire [SQ_IDX_W:0] sq_next_used = sq_used(sq_head_next, sq_tail_next);
-    wire [LQ_IDX_W:0] lq_next_room = LQ_DEPTH_CNT - lq_next_used;
-    wire [SQ_IDX_W:0] sq_next_room = SQ_DEPTH_CNT - sq_next_used;
+
+    // The free counts start from the room of the registered pointers, less
+    // this cycle's allocations, so only a saturating add of the late commit
+    // and drain counts follows the commit match.
+    wire [LQ_IDX_W:0] lq_room_now  = LQ_DEPTH_CNT - lq_used(lq_head_reg, lq_tail_reg);
+    wire [SQ_IDX_W:0] sq_room_now  = SQ_DEPTH_CNT - sq_used(sq_head_reg, sq_tail_reg);
+    wire [LQ_IDX_W:0] lq_room_base = recover_reg ? LQ_DEPTH_CNT - lq_flush_keep :
+                                                   lq_room_now - {{(LQ_IDX_W + 1 - CNT_W) {1'b0}}, lq_alloc_n};
+    wire [SQ_IDX_W:0] sq_room_base = recover_reg ? SQ_DEPTH_CNT - sq_flush_keep :
+                                                   sq_room_now - {{(SQ_IDX_W + 1 - CNT_W) {1'b0}}, sq_alloc_n};
+    wire              lq_room_wide = |lq_room_base[LQ_IDX_W:CNT_W-1];
+    wire              sq_room_wide = |sq_room_base[SQ_IDX_W:CNT_W-1];
+    wire [ CNT_W-1:0] lq_room_low  = {1'b0, lq_room_base[CNT_W-2:0]} + lq_commit_n;
+    wire [ CNT_W-1:0] sq_room_low  = {1'b0, sq_room_base[CNT_W-2:0]} + {{(CNT_W - 1) {1'b0}}, sq_drain};
 
     always @(*) begin
         lq_head_next = lq_advance(lq_head_reg, {{(LQ_IDX_W + 1 - CNT_W) {1'b0}}, lq_commit_n});
@@ -324,16 +334,17 @@ module nb_lsu_queue_ctrl #(
             sq_tail_next = sq_tail_alloc;
         end
 
-        if (lq_next_room >= {{(LQ_IDX_W + 1 - CNT_W) {1'b0}}, FREE_MAX}) begin
+        // saturate at four
+        if (lq_room_wide || (lq_room_low >= FREE_MAX)) begin
             lq_free_next = FREE_MAX;
         end else begin
-            lq_free_next = lq_next_room[CNT_W-1:0];
+            lq_free_next = lq_room_low;
         end
 
-        if (sq_next_room >= {{(SQ_IDX_W + 1 - CNT_W) {1'b0}}, FREE_MAX}) begin
+        if (sq_room_wide || (sq_room_low >= FREE_MAX)) begin
             sq_free_next = FREE_MAX;
         end else begin
-            sq_free_next = sq_next_room[CNT_W-1:0];
+            sq_free_next = sq_room_low;
         end
     end
 
