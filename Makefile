@@ -3,6 +3,7 @@
 # ============================================================================
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD      ?= build
 RTL_F      := rtl/nb_lsu.f
@@ -47,7 +48,7 @@ VL_IDS     := $(addprefix vl.,$(VL_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
-.PHONY: all lint test regress single progs elab model formal synth clean tool-versions coverage
+.PHONY: all lint test regress single progs elab model formal synth pnr clean tool-versions coverage
 
 all: lint elab test
 
@@ -190,6 +191,23 @@ synth:
 	$(call SYNTH_RUN,$(RTL_F),nb_lsu,syn/nb_lsu.sdc,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -40 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.txt
+
+# ----------------------------------------------------------------------------
+# Layout of one unit at full size, routed and proved equal (outside CI)
+# ----------------------------------------------------------------------------
+PNR_UNIT    ?= nb_lsu_queue_ctrl
+PNR_DIR     := $(BUILD)/pnr/$(PNR_UNIT)
+RTL_SOURCES := $(shell grep -v '^+' $(RTL_F))
+
+pnr:
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/syn
+	$(call SYNTH_RUN,$(RTL_F),$(PNR_UNIT),syn/nb_lsu.sdc,$(PNR_DIR)/syn) > $(PNR_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/synth.log; exit 1; }
+	$(call PNR_RUN,$(PNR_UNIT),$(PNR_DIR)) > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; exit 1; }
+	python3 syn/pnr/check.py $(PNR_DIR) $(PNR_UNIT)
+	($(call PNR_EQ_RUN,$(PNR_UNIT),$(PNR_DIR),$(RTL_SOURCES))) > $(PNR_DIR)/equivalence.log 2>&1 \
+	  || { tail -5 $(PNR_DIR)/equivalence.log; exit 1; }
+	@echo "pnr $(PNR_UNIT): routed netlist equal to the RTL"
 
 tool-versions:
 	@$(TOOL_VERSIONS)
