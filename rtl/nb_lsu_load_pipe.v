@@ -190,6 +190,7 @@ module nb_lsu_load_pipe #(
     // ========================================================================
     // checks of the access in L2, made by the address generator
     reg                 l2_misaligned_reg;
+    wire                l2_lr;
     reg                 l2_noncanon_reg;
     wire                l2_xl_fault;
     wire [ CAUSE_W-1:0] l2_xl_cause;
@@ -242,6 +243,7 @@ module nb_lsu_load_pipe #(
         .m_tlb_req_store (m_tlb_req_store),
         .m_tlb_resp_hit  (m_tlb_resp_hit),
         .m_tlb_resp_fault(m_tlb_resp_fault),
+        .m_tlb_resp_io   (m_tlb_resp_io),
         .m_l1_req_valid  (m_l1_req_valid),
         .m_l1_req_offset (m_l1_req_offset),
         .m_l1_req_size   (m_l1_req_size),
@@ -268,6 +270,7 @@ module nb_lsu_load_pipe #(
         .l0_tag          (l0_tag),
         .l0_kill         (l0_kill),
         .l1_kill         (l1_kill),
+        .l2_lr           (l2_lr),
         .l2_misaligned   (l2_misaligned_reg),
         .l2_noncanon     (l2_noncanon_reg),
         .l2_xl_fault     (l2_xl_fault),
@@ -367,7 +370,6 @@ module nb_lsu_load_pipe #(
     end
 
     // translation result
-    wire            l2_lr;
     wire            l2_io;
     wire            l2_access;
     wire [PA_W-1:0] l2_pa;

@@ -32,6 +32,7 @@ module nb_lsu_load_pipe_addr #(
     output wire                       m_tlb_req_store,
     input  wire                       m_tlb_resp_hit,
     input  wire [`NB_TLB_FAULT_W-1:0] m_tlb_resp_fault,
+    input  wire                       m_tlb_resp_io,
     output wire                       m_l1_req_valid,
     output wire [ `NB_PAGE_OFF_W-1:0] m_l1_req_offset,
     output wire [     `NB_SIZE_W-1:0] m_l1_req_size,
@@ -68,6 +69,7 @@ module nb_lsu_load_pipe_addr #(
     input  wire                 l1_kill,
 
     // translation checks of the access in L2
+    input  wire                   l2_lr,
     input  wire                   l2_misaligned,
     input  wire                   l2_noncanon,
     output wire                   l2_xl_fault,
@@ -182,10 +184,12 @@ module nb_lsu_load_pipe_addr #(
         .misaligned   (agu_misaligned),
         .noncanon     (agu_noncanon),
         .xl_store     (1'b0),
+        .xl_atomic    (l2_lr),
         .xl_misaligned(l2_misaligned),
         .xl_noncanon  (l2_noncanon),
         .tlb_hit      (m_tlb_resp_hit),
         .tlb_fault    (m_tlb_resp_fault),
+        .tlb_io       (m_tlb_resp_io),
         .xl_fault     (l2_xl_fault),
         .xl_cause     (l2_xl_cause)
     );

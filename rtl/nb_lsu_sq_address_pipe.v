@@ -31,6 +31,7 @@ module nb_lsu_sq_address_pipe #(
     input  wire [       `NB_PA_W-1:0] m_tlb_resp_paddr,
     // verilator lint_on UNUSEDSIGNAL
     input  wire [`NB_TLB_FAULT_W-1:0] m_tlb_resp_fault,
+    input  wire                       m_tlb_resp_io,
 
     // flush
     input wire [ SQ_IDX_W-1:0] head_idx,
@@ -57,6 +58,7 @@ module nb_lsu_sq_address_pipe #(
     input wire [SQ_DEPTH-1:0] hi_wake,
     input wire [SQ_DEPTH-1:0] fault,
     input wire [SQ_DEPTH-1:0] resolved,
+    input wire [SQ_DEPTH-1:0] atomic,
 
     // re-issue taken
     output wire                rei_next,
@@ -135,6 +137,7 @@ module nb_lsu_sq_address_pipe #(
     reg  [      VA_W-1:0] s2_va_reg;
     reg                   s2_misaligned_reg;
     reg                   s2_noncanon_reg;
+    wire                  s2_atomic;
     wire                  xl_fault;
     wire [   CAUSE_W-1:0] xl_cause;
 
@@ -160,10 +163,12 @@ module nb_lsu_sq_address_pipe #(
         .misaligned   (s0_misaligned),
         .noncanon     (s0_noncanon),
         .xl_store     (1'b1),
+        .xl_atomic    (s2_atomic),
         .xl_misaligned(s2_misaligned_reg),
         .xl_noncanon  (s2_noncanon_reg),
         .tlb_hit      (m_tlb_resp_hit),
         .tlb_fault    (m_tlb_resp_fault),
+        .tlb_io       (m_tlb_resp_io),
         .xl_fault     (xl_fault),
         .xl_cause     (xl_cause)
     );
@@ -171,6 +176,7 @@ module nb_lsu_sq_address_pipe #(
     assign s0_fire   = s_sta_valid & sta_ready_reg;
     assign s0_live   = s0_fire & ~(flush_valid & younger_eq(s_sta_tag, flush_tag, head_tag));
     assign s0_atomic = (s0_op == `NB_OP_SC) | (s0_op == `NB_OP_AMO);
+    assign s2_atomic = atomic[s2_idx_reg];
 
     // a misaligned atomic faults on its first half and is never split
     assign s0_cross  = s0_line_cross & ~s0_misaligned;

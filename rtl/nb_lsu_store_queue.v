@@ -201,6 +201,7 @@ module nb_lsu_store_queue #(
 
     wire [  SQ_DEPTH-1:0] resolved;
     wire [  SQ_DEPTH-1:0] uncommitted;
+    wire [  SQ_DEPTH-1:0] atomic;
 
     genvar gi;
     generate
@@ -208,6 +209,7 @@ module nb_lsu_store_queue #(
             assign resolved[gi]    = fence_reg[gi] | fault_reg[gi] |
                                      (lo_ok_reg[gi] & (~split_reg[gi] | hi_ok_reg[gi]));
             assign uncommitted[gi] = valid_reg[gi] & in_range(cmt_ptr, tail_ptr, gi);
+            assign atomic[gi]      = (op_reg[gi] == `NB_OP_SC) | (op_reg[gi] == `NB_OP_AMO);
         end
     endgenerate
 
@@ -217,6 +219,9 @@ module nb_lsu_store_queue #(
     reg [SQ_DEPTH-1:0] remove;
     reg [  SQ_IDX_W:0] keep_count;
 
+    // The flush cycle only clears the removed entries. The kept entries are
+    // counted from the registered valid bits in the next cycle, when queue
+    // control moves the tail back.
     always @* begin : b_flush
         integer fi;
 
@@ -224,7 +229,7 @@ module nb_lsu_store_queue #(
         for (fi = 0; fi < SQ_DEPTH; fi = fi + 1) begin
             remove[fi] = uncommitted[fi] & flush_valid &
                          younger_eq(tag_reg[fi], flush_tag, head_tag);
-            keep_count = keep_count + {{SQ_IDX_W{1'b0}}, valid_reg[fi] & ~remove[fi]};
+            keep_count = keep_count + {{SQ_IDX_W{1'b0}}, valid_reg[fi]};
         end
     end
 
@@ -282,6 +287,7 @@ module nb_lsu_store_queue #(
         .m_tlb_resp_hit  (m_tlb_resp_hit),
         .m_tlb_resp_paddr(m_tlb_resp_paddr),
         .m_tlb_resp_fault(m_tlb_resp_fault),
+        .m_tlb_resp_io   (m_tlb_resp_io),
         .head_idx        (head_idx),
         .head_tag        (head_tag),
         .flush_valid     (flush_valid),
@@ -302,6 +308,7 @@ module nb_lsu_store_queue #(
         .hi_wake         (hi_wake_reg),
         .fault           (fault_reg),
         .resolved        (resolved),
+        .atomic          (atomic),
         .rei_next        (rei_next),
         .rei_one         (rei_one),
         .rei_lo_cand     (rei_lo_cand),
