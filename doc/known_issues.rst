@@ -43,9 +43,12 @@ project.
        close without invariants that exclude unreachable parked-store and
        replay-engine states.
    * - NB-6
-     - ``make pnr``
-     - Not started. The load queue, store queue, predictor and store buffer
-       each exceed 40,000 cells, so layout needs reduced sizes.
+     - ``make pnr`` of the whole block
+     - ``make pnr`` lays out queue control at full size (routed, no DRC,
+       setup +1,314.7 ps and hold +12.0 ps over the WC and BC corners, routed
+       netlist equal to the RTL with registers compared by function). The
+       other units, the reduced-size build of the whole block, the gate-level
+       run from X and the top-level test on the netlist are not done.
    * - NB-7
      - Two-hart directed tests of DR-03, DR-05, DR-06 and SR-2, and a slow
        uncached device for SR-4
@@ -129,9 +132,6 @@ corruption or hangs seen in any run.
        on its low bits only
      - The id shares the store pointer field. A load can wake early, never
        late.
-   * - KW-6
-     - AMO, LR and SC to an IO address are treated as cacheable
-     - Not specified yet.
    * - KW-7
      - The testbench L1D asserts rules 1, 2 and 4 of the interface and meets
        rules 3 and 5 by construction, never invalidates a locked line, and does
@@ -139,11 +139,25 @@ corruption or hangs seen in any run.
      - Deferred invalidations and the no-recent-miss filter are therefore not
        exercised at the top level.
    * - KW-8
-     - Load queue, store queue, load pipe and store buffer files are above the
-       style's 600 lines of logic
-     - Not yet split.
+     - Replay file is above the style's 600 lines of logic
+     - The load queue, load pipe, store queue and store buffer are split. The
+       replay unit is split with its pipelined rebuild.
    * - KW-9
-     - Flush age compares from the head tag are the longest paths in synthesis
-       (about 30 cells deep), and the replay check pointer loop is the worst
-       register-to-register path
-     - Met with margin by the synthesis estimate, not yet after layout.
+     - The replay check pointer loop (from the LQ head pointer to the check
+       register) is the worst path of the block, and every register-to-register
+       path within 20 ps of the limit starts at the LQ head pointer
+     - +11.6 ps with ideal clocks and fan-out wires, +124 ps by the layout
+       estimate (``make synth``). Met in synthesis, not yet after layout of the
+       whole block.
+   * - KW-10
+     - In the cycle after a flush the load queue window still reports the
+       removed entries as valid
+     - The tails move back one cycle after the flush, which keeps the tail
+       recovery off the flush path. The replay unit passes only entries that
+       have executed, and a removed entry never has, so no removed entry is
+       checked.
+   * - KW-11
+     - A mode change that waits for empty queues takes effect one cycle later
+       when a flush empties them
+     - The tails move back in the cycle after the flush. The specification
+       gives no cycle for the change, and the mode-change tests pass.
