@@ -50,6 +50,8 @@ class nb_tb_l1d;
   virtual nb_lsu_if     vif;
   nb_tb_cfg             cfg;
   nb_tb_mem             mem;
+  nb_tb_coherence       coherence;
+  int                   hart;
 
   bit                   resident[bit [`NB_LINE_W-1:0]];
   bit                   writable[bit [`NB_LINE_W-1:0]];
@@ -60,6 +62,12 @@ class nb_tb_l1d;
   bit [`NB_LINE_W-1:0]  locked_line;
   bit                   order_blocked;
   bit [`NB_LINE_W-1:0]  order_line;
+
+  // Invalidation on the event port this cycle, and those held back
+  longint               inv_cycle;
+  bit [`NB_LINE_W-1:0]  inv_line;
+  bit [`NB_LINE_W-1:0]  deferred[$];
+  bit [`NB_LINE_W-1:0]  waiting[$];
 
   // Load port request waiting for its tag, then reads waiting for the answer
   bit                   tag_wait[2];
@@ -84,18 +92,25 @@ class nb_tb_l1d;
     if (cfg.trace) $display("%0d: L1D %s", now, text);
   endfunction
 
-  function new(virtual nb_lsu_if vif, nb_tb_cfg cfg);
-    this.vif = vif;
-    this.cfg = cfg;
-    mem      = new();
+  // A single hart passes no shared memory and no coherence model
+  function new(virtual nb_lsu_if vif, nb_tb_cfg cfg, nb_tb_mem shared = null,
+               nb_tb_coherence coherence = null, int hart = 0);
+    this.vif       = vif;
+    this.cfg       = cfg;
+    this.coherence = coherence;
+    this.hart      = hart;
+    if (shared != null) mem = shared;
+    else mem = new();
+    inv_cycle = -1;
     for (int m = 0; m < MSHRS; m++) mshr[m] = new();
     reset();
+    if (coherence != null) coherence.attach(hart, this);
   endfunction
 
   // Contents and residency survive a reset, everything in flight does not
   function void reset();
     for (int m = 0; m < MSHRS; m++) mshr[m].valid = 1'b0;
-    locked        = 1'b0;
+    release_lock();
     order_blocked = 1'b0;
     tag_wait[0]   = 1'b0;
     tag_wait[1]   = 1'b0;
@@ -216,21 +231,26 @@ class nb_tb_l1d;
   // ------------------------------------------------------------------------
   // Events of the cycle
   // ------------------------------------------------------------------------
-  function void events(longint cycle);
-    int                  best;
-    bit [`NB_LINE_W-1:0] candidates[$];
-    bit [`NB_LINE_W-1:0] line;
-
+  function void begin_cycle(longint cycle);
+    now                   = cycle;
     vif.s_l1ev_fill_valid = 1'b0;
     vif.s_l1ev_fill_line  = {$urandom(), $urandom()};
     vif.s_l1ev_fill_mshr  = $urandom();
     vif.s_l1ev_inv_valid  = 1'b0;
     vif.s_l1ev_inv_line   = {$urandom(), $urandom()};
+  endfunction
+
+  // A line invalidated this cycle is filled no earlier than the next one
+  function void events(longint cycle);
+    int                  best;
+    bit [`NB_LINE_W-1:0] candidates[$];
+    bit [`NB_LINE_W-1:0] line;
 
     // One fill, the most overdue first
     best = -1;
     for (int m = 0; m < MSHRS; m++)
       if (mshr[m].valid && !mshr[m].filled && mshr[m].fill_at <= cycle &&
+          !(inv_cycle == cycle && mshr[m].line == inv_line) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
       if (mshr[best].last_refusal >= cycle)
@@ -248,7 +268,13 @@ class nb_tb_l1d;
       end
     end
 
-    // One invalidation of a line that is neither locked nor being filled
+    // One invalidation, a held-back one first, else a random line that is neither locked nor
+    // being filled
+    if (inv_cycle == cycle) return;
+    if (waiting.size() > 0) begin
+      invalidate_now(waiting.pop_front());
+      return;
+    end
     if ($urandom_range(999) < cfg.l1_inv_per_mille) begin
       foreach (resident[l])
         if (!(locked && l == locked_line) && mshr_of(l) < 0 &&
@@ -256,15 +282,45 @@ class nb_tb_l1d;
           candidates.push_back(l);
       if (candidates.size() > 0) begin
         line = candidates[$urandom_range(candidates.size() - 1)];
-        resident.delete(line);
-        writable.delete(line);
-        last_inv[line]       = cycle;
-        vif.s_l1ev_inv_valid = 1'b1;
-        vif.s_l1ev_inv_line  = line;
-        invalidations++;
-        note($sformatf("invalidate line %h", line));
+        external_invalidate(line);
       end
     end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Invalidation entry point, for random and coherence invalidations
+  // ------------------------------------------------------------------------
+  function bit holds(bit [`NB_LINE_W-1:0] line);
+    return resident.exists(line) || mshr_of(line) >= 0;
+  endfunction
+
+  function bit can_invalidate_now(bit [`NB_LINE_W-1:0] line);
+    return inv_cycle != now && !(locked && line == locked_line);
+  endfunction
+
+  // A locked line waits for its unlock, and a second invalidation in one cycle for the next
+  // free cycle
+  function void external_invalidate(bit [`NB_LINE_W-1:0] line);
+    if (locked && line == locked_line) deferred.push_back(line);
+    else if (inv_cycle == now) waiting.push_back(line);
+    else invalidate_now(line);
+  endfunction
+
+  function void invalidate_now(bit [`NB_LINE_W-1:0] line);
+    resident.delete(line);
+    writable.delete(line);
+    last_inv[line]       = now;
+    inv_cycle            = now;
+    inv_line             = line;
+    vif.s_l1ev_inv_valid = 1'b1;
+    vif.s_l1ev_inv_line  = line;
+    invalidations++;
+    note($sformatf("invalidate line %h", line));
+  endfunction
+
+  function void release_lock();
+    locked = 1'b0;
+    while (deferred.size() > 0) waiting.push_back(deferred.pop_front());
   endfunction
 
   // ------------------------------------------------------------------------
@@ -287,7 +343,11 @@ class nb_tb_l1d;
     else if (write.unlock && locked && write.line == locked_line) code = `NB_WRESP_DONE;
     else if (write.mask == '0) code = `NB_WRESP_DONE;
     else if (write.ordered && order_blocked && write.line != order_line) code = `NB_WRESP_ORDER;
-    else if (line_present(write.line, write.requested) && writable.exists(write.line))
+    else if (coherence != null && coherence.locked_elsewhere(hart, write.line)) begin
+      m = miss(write.line, cycle, 1'b1);
+      code = (m < 0) ? `NB_WRESP_BUSY : `NB_WRESP_MISS;
+      if (m < 0) m = $urandom();
+    end else if (line_present(write.line, write.requested) && writable.exists(write.line))
       code = `NB_WRESP_DONE;
     else begin
       m = miss(write.line, cycle, 1'b1);
@@ -297,7 +357,7 @@ class nb_tb_l1d;
 
     if (write.unlock && locked && write.line == locked_line) begin
       if (code != `NB_WRESP_DONE) nb_tb_fail("L1D rule 2: unlocking write refused");
-      locked = 1'b0;
+      release_lock();
     end
     if (write.ordered) begin
       if (code == `NB_WRESP_DONE && order_blocked && write.line == order_line)
@@ -311,6 +371,8 @@ class nb_tb_l1d;
     if (code == `NB_WRESP_DONE) begin
       for (int j = 0; j < 64; j++)
         if (write.mask[j]) mem.write({write.line, 6'(j)}, write.data[8*j+:8]);
+      if (coherence != null && !write.uncached && write.mask != '0)
+        coherence.performed_write(hart, write.line);
     end else refusals++;
 
     vif.m_l1wr_resp_valid = 1'b1;
@@ -376,6 +438,11 @@ class nb_tb_l1d;
     end
 
     if ($urandom_range(99) < cfg.l1_retry_pct) begin
+      code = `NB_RESP_RETRY;
+      return;
+    end
+    if (read.kind == `NB_RKIND_LOCKED && coherence != null &&
+        coherence.locked_elsewhere(hart, line)) begin
       code = `NB_RESP_RETRY;
       return;
     end
@@ -446,7 +513,7 @@ class nb_tb_l1d;
   // Answers and events at the start of a cycle
   // ------------------------------------------------------------------------
   function void drive(longint cycle);
-    now = cycle;
+    begin_cycle(cycle);
     events(cycle);
     write_response(cycle);
     read_response(cycle);
@@ -523,7 +590,7 @@ class nb_tb_l1d;
 
   function bit idle();
     return reads.size() == 0 && writes.size() == 0 && rp_wait == null && !tag_wait[0] &&
-           !tag_wait[1];
+           !tag_wait[1] && waiting.size() == 0;
   endfunction
 
 endclass

@@ -59,6 +59,11 @@ package nb_tb_pkg;
     end
   endfunction
 
+  typedef class nb_tb_board;
+  typedef class nb_tb_coherence;
+
+  `include "nb_tb_graph.svh"
+  `include "nb_tb_litmus.svh"
   `include "nb_tb_mem.svh"
   `include "nb_tb_prog.svh"
   `include "nb_tb_tlb.svh"
@@ -66,6 +71,9 @@ package nb_tb_pkg;
   `include "nb_tb_rob.svh"
   `include "nb_tb_apb.svh"
   `include "nb_tb_env.svh"
+  `include "nb_tb_coherence.svh"
+  `include "nb_tb_board.svh"
+  `include "nb_tb_system.svh"
   `include "directed/nb_tb_directed.svh"
 
 endpackage

@@ -190,6 +190,9 @@ class nb_tb_op;
   bit [63:0] fault_vaddr[$];
   bit        io;
 
+  // Another hart may write its bytes, so no single-hart reference holds for it
+  bit        shared;
+
   function bit [63:0] vaddr();
     return base + offset;
   endfunction
@@ -424,7 +427,7 @@ class nb_tb_gen;
     end
   endfunction
 
-  function nb_tb_op make_op(int index);
+  virtual function nb_tb_op make_op(int index);
     nb_tb_op   op;
     bit [63:0] vaddr;
     bit        take_sc;

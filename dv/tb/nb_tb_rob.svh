@@ -34,6 +34,10 @@ class nb_tb_rob;
   nb_tb_gen         gen;
   nb_tb_op          ops[$];
 
+  // Scoreboard of a multi-hart run, which takes every committed op
+  nb_tb_board       board;
+  int               hart;
+
   nb_tb_inst        window[$];
   int               next_op;
   bit [7:0]         next_tag;
@@ -388,7 +392,7 @@ class nb_tb_rob;
         committed_atomics++;
         if (inst.op.kind == `NB_OP_LR) expected = golden.load_reserved(inst.op);
         else expected = golden.amo(inst.op);
-        if (inst.late_value != expected)
+        if (!inst.op.shared && inst.late_value != expected)
           nb_tb_fail($sformatf("tag %h: %s returned %h, expected %h", inst.tag, inst.op.describe(),
                                inst.late_value, expected));
         return;
@@ -401,6 +405,7 @@ class nb_tb_rob;
       nb_tb_fail($sformatf("tag %h: %s commits a late value without a squash", inst.tag,
                            inst.op.describe()));
     seen     = inst.has_late ? inst.late_value : inst.value;
+    if (inst.op.shared) return;
     expected = golden.load(inst.op);
     checked_loads++;
     if (seen != expected)
@@ -446,6 +451,7 @@ class nb_tb_rob;
       vif.s_commit_tag[8*count+:8] = inst.tag;
       note($sformatf("commit %h %s", inst.tag, inst.op.describe()));
       check_commit(inst);
+      if (board != null && !inst.op.fault) board.commit(hart, inst);
       count++;
       if (inst.op.fault) begin
         trap_now = 1'b1;

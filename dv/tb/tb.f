@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tb
++incdir+dv/tb/graph
 syn/models/fakeregfile_128x64.v
 rtl/nb_ram_1r1w.v
 rtl/nb_lsu_agu.v
@@ -15,4 +16,5 @@ rtl/nb_lsu_regs.v
 rtl/nb_lsu.v
 dv/tb/nb_lsu_if.sv
 dv/tb/nb_tb_pkg.sv
+dv/tb/tb_hart.sv
 dv/tb/tb_top.sv

@@ -12,13 +12,20 @@ module tb;
   localparam int     HALF_PERIOD = 5;
   localparam longint MAX_CYCLES  = 2000000;
 
-  logic     clk = 1'b0;
-  nb_tb_env env;
-  string    test;
+  logic        clk = 1'b0;
+  logic        hart1_on = 1'b0;
+  logic        clk1;
+  nb_tb_env    env;
+  nb_tb_system system;
+  string       test;
 
   always #HALF_PERIOD clk = ~clk;
 
+  // The second hart gets no clock in single-hart tests, which keeps their run time
+  assign clk1 = clk & hart1_on;
+
   nb_lsu_if lsu_if (.clk(clk));
+  nb_lsu_if lsu_if1 (.clk(clk));
 
   // --------------------------------------------------------------------------
   // Device under test
@@ -171,6 +178,14 @@ module tb;
   );
 
   // --------------------------------------------------------------------------
+  // Second hart
+  // --------------------------------------------------------------------------
+  tb_hart hart1 (
+      .clk   (clk1),
+      .lsu_if(lsu_if1)
+  );
+
+  // --------------------------------------------------------------------------
   // Test selection
   // --------------------------------------------------------------------------
   initial begin
@@ -179,7 +194,11 @@ module tb;
     lsu_if.rst = 1'b1;
     env = new(lsu_if);
     env.apb.drive_idle();
-    if (nb_tb_directed::owns(test)) nb_tb_directed::start(lsu_if, test);
+    if (nb_tb_system::owns(test)) begin
+      hart1_on = 1'b1;
+      system   = new(lsu_if, lsu_if1);
+      system.run(test);
+    end else if (nb_tb_directed::owns(test)) nb_tb_directed::start(lsu_if, test);
     else env.run(test);
   end
 

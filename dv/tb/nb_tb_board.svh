@@ -1,0 +1,312 @@
+// ============================================================================
+// nb_tb_board.svh : two-hart generator and graph scoreboard
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Store values unique per byte
+// ----------------------------------------------------------------------------
+// Every byte address keeps the set of values written to it so far, starting
+// with its initial value, so that each loaded byte names exactly one store.
+class nb_tb_values;
+
+  bit [255:0] used[bit [`NB_PA_W-1:0]];
+
+  function bit take(bit [`NB_PA_W-1:0] address[$], output bit [63:0] data);
+    bit [255:0] seen[$];
+    bit [7:0]   value[$];
+    bit [7:0]   pick;
+    int         tries;
+
+    data = '0;
+    foreach (address[i]) begin
+      seen.push_back(used.exists(address[i]) ? used[address[i]] :
+                     (256'(1) << nb_tb_mem::initial_byte(address[i])));
+      if (&seen[i]) return 1'b0;
+      pick  = $urandom();
+      tries = 0;
+      while (seen[i][pick] && tries < 256) begin
+        pick++;
+        tries++;
+      end
+      value.push_back(pick);
+    end
+    foreach (address[i]) begin
+      used[address[i]] = seen[i] | (256'(1) << value[i]);
+      data[8*i+:8]     = value[i];
+    end
+    return 1'b1;
+  endfunction
+
+endclass
+
+// ----------------------------------------------------------------------------
+// Run of consecutive lines, contiguous in virtual memory
+// ----------------------------------------------------------------------------
+class nb_tb_area;
+  bit [63:0] base;
+  int        lines;
+
+  function bit [63:0] line_address(int index);
+    return base + 64'(index) * 64;
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Program of one hart in a two-hart run
+// ----------------------------------------------------------------------------
+// Shared lines are read and written by both harts, private lines by one only.
+// A line-crossing access stays within one kind of line. AMOs other than swap
+// go to private lines only, because their result cannot be made unique.
+class nb_tb_mp_gen extends nb_tb_gen;
+
+  int           hart;
+  nb_tb_values  values;
+  nb_tb_area    shared_area;
+  nb_tb_area    private_area;
+  bit [63:0]    device_page;
+  int unsigned  shared_pct;
+
+  function new(nb_tb_cfg cfg, int hart, nb_tb_pagemap pagemap, nb_tb_values values,
+               nb_tb_area shared_area, nb_tb_area private_area, bit [63:0] device_page,
+               int unsigned shared_pct);
+    super.new(cfg);
+    this.hart         = hart;
+    this.pagemap      = pagemap;
+    this.values       = values;
+    this.shared_area  = shared_area;
+    this.private_area = private_area;
+    this.device_page  = device_page;
+    this.shared_pct   = shared_pct;
+  endfunction
+
+  function bit [63:0] area_vaddr(nb_tb_area area, bit [1:0] size, bit atomic);
+    int        bytes;
+    int        line;
+    int        offset;
+    bytes = 1 << size;
+    if (!atomic && bytes > 1 && area.lines > 1 && $urandom_range(99) < cfg.line_cross_pct) begin
+      line = $urandom_range(area.lines - 2);
+      return area.line_address(line + 1) - $urandom_range(bytes - 1, 1);
+    end
+    line   = $urandom_range(area.lines - 1);
+    offset = $urandom_range(63);
+    if (atomic || $urandom_range(99) < cfg.aligned_pct) offset = offset & ~(bytes - 1);
+    if (offset + bytes > 64) offset = 64 - bytes;
+    return area.line_address(line) + offset;
+  endfunction
+
+  function void byte_addresses(bit [63:0] vaddr, int bytes, ref bit [`NB_PA_W-1:0] address[$]);
+    bit                io;
+    bit [1:0]          fault;
+    bit [`NB_PA_W-1:0] paddr;
+    address.delete();
+    for (int i = 0; i < bytes; i++) begin
+      pagemap.translate(vaddr + i, paddr, io, fault);
+      address.push_back(paddr);
+    end
+  endfunction
+
+  virtual function nb_tb_op make_op(int index);
+    nb_tb_op           op;
+    bit [63:0]         vaddr;
+    bit                take_sc;
+    bit                atomic;
+    bit                device;
+    bit [`NB_PA_W-1:0] address[$];
+
+    op           = new();
+    op.index     = index;
+    op.kind      = ($urandom_range(99) < cfg.load_pct) ? `NB_OP_LOAD : `NB_OP_STORE;
+    op.size      = pick_size();
+    op.func      = '0;
+    atomic       = 1'b0;
+
+    // Kind first, an SC following a recent LR to the same address
+    take_sc = 1'b0;
+    if (sc_countdown > 0) begin
+      sc_countdown--;
+      take_sc = sc_countdown == 0;
+    end
+    if (take_sc) begin
+      op.kind = `NB_OP_SC;
+      op.size = sc_size;
+      atomic  = 1'b1;
+    end else if ($urandom_range(99) < cfg.fence_pct) begin
+      op.kind = $urandom_range(1) ? `NB_OP_FENCE : `NB_OP_FENCE_TSO;
+      op.func = (op.kind == `NB_OP_FENCE) ? 8'($urandom_range(255, 1)) : 8'h33;
+    end else if ($urandom_range(99) < cfg.atomic_pct) begin
+      op.size = $urandom_range(1) ? `NB_SZ_DOUBLE : `NB_SZ_WORD;
+      atomic  = 1'b1;
+      case ($urandom_range(2))
+        0:       op.kind = `NB_OP_LR;
+        1:       op.kind = `NB_OP_SC;
+        default: op.kind = `NB_OP_AMO;
+      endcase
+    end
+    op.is_signed = atomic ? op.size == `NB_SZ_WORD :
+                   op.kind == `NB_OP_LOAD && op.size != `NB_SZ_DOUBLE && $urandom_range(1);
+
+    // Address, with a fresh value for every store that can commit
+    device    = !atomic && $urandom_range(999) < cfg.io_pct * 10;
+    op.shared = !device && $urandom_range(99) < shared_pct;
+    if (take_sc) begin
+      vaddr     = sc_vaddr;
+      op.shared = sc_vaddr >= shared_area.base &&
+                  sc_vaddr < shared_area.line_address(shared_area.lines);
+    end else if (device) begin
+      vaddr = device_page + {$urandom_range(3), 6'h0} + ($urandom_range(63) & ~(op.bytes() - 1));
+    end else begin
+      vaddr = area_vaddr(op.shared ? shared_area : private_area, op.size, atomic);
+    end
+    if (op.kind == `NB_OP_AMO) op.func = op.shared ? 8'(`NB_AMO_SWAP) : 8'($urandom_range(`NB_AMO_MAXU));
+    if (op.kind == `NB_OP_LR) begin
+      sc_countdown = $urandom_range(3) ? $urandom_range(4, 1) : 0;
+      sc_vaddr     = vaddr;
+      sc_size      = op.size;
+    end
+    if (atomic) begin
+      op.aq = $urandom_range(1);
+      op.rl = $urandom_range(1);
+    end
+
+    if ($urandom_range(9) == 0) op.offset = {$urandom(), $urandom()};
+    else op.offset = {{52{1'b0}}, 12'($urandom())};
+    if (op.offset[11] && op.offset[63:12] == '0) op.offset[63:12] = '1;
+    op.base = vaddr - op.offset;
+
+    if (op.uses_store_port()) begin
+      op.data = {$urandom(), $urandom()};
+      store_count++;
+      if (index >= 0 && !(op.kind == `NB_OP_AMO && op.func != `NB_AMO_SWAP)) begin
+        byte_addresses(vaddr, op.bytes(), address);
+        // A byte out of fresh values turns the store into a load
+        if (!values.take(address, op.data)) begin
+          if (op.kind == `NB_OP_STORE) op.kind = `NB_OP_LOAD;
+          else op.kind = `NB_OP_LR;
+          if (op.kind == `NB_OP_LR) sc_countdown = 0;
+        end
+      end
+    end
+    op.pc = 64'h8000_0000 + 64'(hart) * 64'h1_0000 + {$urandom_range(511), 2'b00};
+    expect_fault(op);
+    return op;
+  endfunction
+
+  function void generate_ops(ref nb_tb_op ops[$]);
+    ops.delete();
+    for (int i = 0; i < cfg.num_ops; i++) ops.push_back(make_op(i));
+  endfunction
+
+endclass
+
+// ----------------------------------------------------------------------------
+// Scoreboard: committed ops of every hart into the constraint graph
+// ----------------------------------------------------------------------------
+class nb_tb_board;
+
+  nb_tb_graph    graph;
+  nb_tb_pagemap  pagemap;
+  nb_tb_mem      mem;
+  bit            touched[bit [`NB_PA_W-1:0]];
+  int            committed;
+
+  function new(nb_tb_pagemap pagemap, nb_tb_mem mem);
+    this.pagemap = pagemap;
+    this.mem     = mem;
+    graph        = new();
+    committed    = 0;
+  endfunction
+
+  static function bit [63:0] amo_result(bit [7:0] func, bit [1:0] size, bit [63:0] old_value,
+                                        bit [63:0] data);
+    bit [63:0] old;
+    bit [63:0] operand;
+    bit        word;
+    word    = size == `NB_SZ_WORD;
+    old     = word ? {{32{old_value[31]}}, old_value[31:0]} : old_value;
+    operand = word ? {{32{data[31]}}, data[31:0]} : data;
+    case (func[3:0])
+      `NB_AMO_SWAP: return operand;
+      `NB_AMO_ADD:  return old + operand;
+      `NB_AMO_AND:  return old & operand;
+      `NB_AMO_OR:   return old | operand;
+      `NB_AMO_XOR:  return old ^ operand;
+      `NB_AMO_MIN:  return ($signed(old) < $signed(operand)) ? old : operand;
+      `NB_AMO_MAX:  return ($signed(old) > $signed(operand)) ? old : operand;
+      `NB_AMO_MINU: return (word ? old[31:0] < operand[31:0] : old < operand) ? old : operand;
+      default:      return (word ? old[31:0] > operand[31:0] : old > operand) ? old : operand;
+    endcase
+  endfunction
+
+  function bit [`NB_PA_W-1:0] paddr_of(bit [63:0] vaddr);
+    bit                io;
+    bit [1:0]          fault;
+    bit [`NB_PA_W-1:0] paddr;
+    pagemap.translate(vaddr, paddr, io, fault);
+    return paddr;
+  endfunction
+
+  // A line-crossing access becomes one op per line, because its halves are
+  // performed separately
+  virtual function void commit(int hart, nb_tb_inst inst);
+    nb_tb_op       op;
+    nb_tb_graph_op node;
+    bit [63:0]     loaded;
+    bit [63:0]     stored;
+    bit [63:0]     start;
+    int            first;
+    int            parts;
+    int            bytes;
+    int            shift;
+    bit [`NB_PA_W-1:0] paddr;
+
+    op = inst.op;
+    committed++;
+    if (op.kind == `NB_OP_FENCE) begin
+      void'(graph.fence(hart, op.func[7:4], op.func[3:0]));
+      return;
+    end
+    if (op.kind == `NB_OP_FENCE_TSO) begin
+      void'(graph.fence_tso(hart));
+      return;
+    end
+
+    loaded = (inst.has_late || op.kind != `NB_OP_LOAD) ? inst.late_value : inst.value;
+    stored = op.data;
+    if (op.kind == `NB_OP_AMO) stored = amo_result(op.func, op.size, loaded, op.data);
+
+    first = 64 - int'(op.vaddr() & 64'h3F);
+    parts = (op.bytes() > first) ? 2 : 1;
+    for (int p = 0; p < parts; p++) begin
+      bytes = (parts == 1) ? op.bytes() : ((p == 0) ? first : op.bytes() - first);
+      shift = (p == 0) ? 0 : first;
+      start = op.vaddr() + shift;
+      paddr = paddr_of(start);
+      for (int i = 0; i < bytes; i++) touched[paddr + i] = 1'b1;
+      case (op.kind)
+        `NB_OP_LOAD:  node = graph.load(hart, paddr, bytes, loaded >> (8 * shift));
+        `NB_OP_STORE: node = graph.store(hart, paddr, bytes, stored >> (8 * shift));
+        `NB_OP_LR:    node = graph.lr(hart, paddr, bytes, loaded, op.aq, op.rl);
+        `NB_OP_SC:    node = graph.sc(hart, paddr, bytes, stored, inst.late_value == 0, op.aq, op.rl);
+        default:      node = graph.amo(hart, paddr, bytes, loaded, stored, op.aq, op.rl);
+      endcase
+      node.io = op.io;
+    end
+  endfunction
+
+  // Memory before and after the run, for every byte an op touched
+  function bit check(bit mode, string name);
+    bit ok;
+    foreach (touched[a]) begin
+      graph.set_initial(a, 1, nb_tb_mem::initial_byte(a));
+      graph.set_final(a, 1, mem.read(a));
+    end
+    ok = graph.check(mode == `NB_MODE_TSO ? NB_GRAPH_TSO : NB_GRAPH_RVWMO, name);
+    $display("graph: %0d ops, %0d bytes, %0d nodes, %0d edges, %0d open reads, %0d splits, %0d steps, %s",
+             graph.history.size(), touched.num(), graph.last_nodes, graph.last_edges,
+             graph.last_open, graph.last_splits, graph.last_steps,
+             nb_tb_pick(ok, "acyclic", "FAILED"));
+    return ok;
+  endfunction
+
+endclass

@@ -1,0 +1,124 @@
+// ============================================================================
+// nb_tb_coherence.svh : shared memory, write invalidation and agents
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// One memory image behind every hart's L1D
+// ----------------------------------------------------------------------------
+// A line write takes effect in the cycle the L1D answers it, and every other
+// copy of the line is invalidated in that same cycle. A write to a line that
+// another hart holds locked is refused by the L1D until the unlock, so no
+// invalidation ever has to wait behind a lock.
+class nb_tb_coherence;
+
+  nb_tb_mem  mem;
+  nb_tb_l1d  caches[int];
+
+  int        invalidations;
+  int        agent_stores;
+
+  function new();
+    mem           = new();
+    invalidations = 0;
+    agent_stores  = 0;
+  endfunction
+
+  function void attach(int hart, nb_tb_l1d l1d);
+    caches[hart] = l1d;
+  endfunction
+
+  function bit locked_elsewhere(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h])
+      if (h != hart && caches[h].locked && caches[h].locked_line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Called by the L1D of the writing hart in the cycle the write is performed
+  function void performed_write(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h]) begin
+      if (h == hart || !caches[h].holds(line)) continue;
+      if (!caches[h].can_invalidate_now(line))
+        nb_tb_fail($sformatf("coherence: hart %0d cannot drop line %h in the cycle hart %0d writes it",
+                             h, line, hart));
+      caches[h].external_invalidate(line);
+      invalidations++;
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Agents act on the memory directly
+  // ------------------------------------------------------------------------
+  // An agent store waits for a cycle in which every copy can go at once
+  function bit agent_store(bit [`NB_PA_W-1:0] address, int size, bit [63:0] value);
+    bit [`NB_LINE_W-1:0] line;
+    line = address[`NB_PA_W-1:6];
+    foreach (caches[h]) begin
+      if (caches[h].locked && caches[h].locked_line == line) return 1'b0;
+      if (caches[h].holds(line) && !caches[h].can_invalidate_now(line)) return 1'b0;
+    end
+    for (int i = 0; i < size; i++) mem.write(address + i, value[8*i+:8]);
+    foreach (caches[h])
+      if (caches[h].holds(line)) begin
+        caches[h].external_invalidate(line);
+        invalidations++;
+      end
+    agent_stores++;
+    return 1'b1;
+  endfunction
+
+  function bit [63:0] agent_load(bit [`NB_PA_W-1:0] address, int size);
+    bit [63:0] value;
+    value = '0;
+    for (int i = 0; i < size; i++) value[8*i+:8] = mem.read(address + i);
+    return value;
+  endfunction
+
+endclass
+
+// ----------------------------------------------------------------------------
+// Agent: a sequentially consistent thread without an LSU
+// ----------------------------------------------------------------------------
+class nb_tb_agent;
+
+  nb_tb_coherence     coherence;
+  nb_tb_litmus_op     code[$];
+  bit [`NB_PA_W-1:0]  address[$];
+  bit [63:0]          loaded[int];
+  longint             start;
+  int                 step_delay_max;
+  longint             next_at;
+  int                 pc;
+
+  function new(nb_tb_coherence coherence);
+    this.coherence = coherence;
+  endfunction
+
+  function void load_program(nb_tb_litmus_op ops[$], bit [`NB_PA_W-1:0] where[$], longint start,
+                             int step_delay_max);
+    code                = ops;
+    address             = where;
+    this.start          = start;
+    this.step_delay_max = step_delay_max;
+    next_at             = start;
+    pc                  = 0;
+    loaded.delete();
+  endfunction
+
+  function bit done();
+    return pc >= code.size();
+  endfunction
+
+  function void step(longint cycle);
+    nb_tb_litmus_op op;
+    if (done() || cycle < next_at) return;
+    op = code[pc];
+    case (op.kind)
+      NB_GRAPH_STORE: if (!coherence.agent_store(address[pc], 8, op.value)) return;
+      NB_GRAPH_LOAD:  loaded[op.register_index] = coherence.agent_load(address[pc], 8);
+      default: ;
+    endcase
+    pc++;
+    next_at = cycle + 1 + $urandom_range(step_delay_max);
+  endfunction
+
+endclass
