@@ -20,6 +20,7 @@ SEED       ?=
 LITMUS     ?=
 PROG       ?=
 CYCLES     ?=
+ITER       ?= 10000
 
 # ----------------------------------------------------------------------------
 # Regression
@@ -37,8 +38,16 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               reset_first_cycle.tso.34 reset_first_cycle.rvwmo.35 sr3_full_window.tso.36 \
               sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39
 
+# Two harts: random traffic under each filter, the replay-rate target, and every litmus shape
+# at the simulation's own count of runs
+TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all.rvwmo.44 \
+              mp_random.rvwmo.45 mp_random.tso.46 mp_target.rvwmo.47 \
+              litmus_mp.rvwmo.50 litmus_mp.tso.51 litmus_sb.rvwmo.52 litmus_sb.tso.53 \
+              litmus_lb.rvwmo.54 litmus_lb.tso.55 litmus_corr.rvwmo.56 litmus_corr.tso.57 \
+              litmus_2+2w.rvwmo.58 litmus_2+2w.tso.59 litmus_iriw.rvwmo.60 litmus_iriw.tso.61
+
 # Top-level tests also run in Verilator, which later measures coverage
-VL_TESTS   := random.rvwmo.21 random.tso.22
+VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
 
 UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
 TOP_IDS    := $(addprefix top.,$(TOP_TESTS))
@@ -84,8 +93,9 @@ PROG_TRACE  = $(PROG_DIR)/$(basename $(notdir $(PROG))).trace
 single:
 	@mkdir -p $(BUILD)/single
 	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG))
-	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) +TEST=$(or $(TEST),$(if $(PROG),prog,random)) \
-	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
+	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
+	  +TEST=$(or $(TEST),$(if $(PROG),prog,$(if $(LITMUS),litmus,mp_random))) \
+	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
 	  $(if $(CYCLES),+CYCLES=$(CYCLES)))
 
 # Build every test program and check its trace against itself

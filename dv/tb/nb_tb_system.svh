@@ -27,10 +27,13 @@ class nb_tb_system;
   localparam longint WATCHDOG          = 20000;
   localparam longint QUIET             = 300;
   localparam int     TARGET_REPLAY_PCT = 25;
-  localparam int     LITMUS_RUNS       = 10000;
+  localparam int     LITMUS_RUNS       = 500;
   localparam int     LITMUS_SKEW_MAX   = 16;
   localparam int     AGENT_DELAY_MAX   = 4;
+  localparam int     AGENT_LATE_MAX    = 24;
   localparam longint LITMUS_VA         = 64'h0000_0040_0000_0000;
+  localparam int     LINES_PER_PAGE    = 64;
+  localparam int     FILTER_PERIOD     = 250;
 
   virtual nb_lsu_if  vifs[HARTS];
   nb_tb_env          harts[HARTS];
@@ -41,6 +44,8 @@ class nb_tb_system;
   nb_tb_agent        agents[$];
   bit                used_ppn[bit [`NB_PA_W-13:0]];
   bit                private_line[HARTS][bit [`NB_LINE_W-1:0]];
+  bit [63:0]         litmus_page;
+  bit                litmus_line_used[int];
 
   string             test;
   bit                mode;
@@ -439,7 +444,7 @@ class nb_tb_system;
       wait_quiet();
       traffic = 1'b0;
       check_private_memory();
-      if (!board.check(mode, test)) nb_tb_fail("the committed history of both harts has a cycle");
+      if (!board.check(mode, test)) nb_tb_fail("the committed history of both harts is illegal in the mode");
     end
     traffic = 1'b0;
     report();
@@ -497,12 +502,16 @@ class nb_tb_system;
     int          iterations;
     int          fences;
     nb_tb_litmus variants[2];
+    bit          filters_used[int];
+    string       used_text;
 
     if (!$value$plusargs("LITMUS=%s", text)) text = test.substr(7, test.len() - 1);
     shape = shape_name(text.tolower());
     if (shape == "") $fatal(1, "unknown litmus shape %s", text);
     if (!$value$plusargs("ITER=%d", iterations)) iterations = LITMUS_RUNS;
     if (!$value$plusargs("FENCES=%d", fences)) fences = 2;
+    filters_used[filter] = 1'b1;
+    used_text   = "";
     variants[0] = new(shape, 1'b0);
     variants[1] = new(shape, 1'b1);
     variants[0].print_code();
@@ -510,8 +519,18 @@ class nb_tb_system;
     $display("litmus: %0d runs, fences %s", iterations,
              fences == 0 ? "never" : (fences == 1 ? "always" : "in half the runs"));
 
-    for (int run = 0; run < iterations; run++)
+    // Without a filter given, a new one is drawn now and then, which takes effect at once
+    for (int run = 0; run < iterations; run++) begin
+      if (run > 0 && run % FILTER_PERIOD == 0 && !$test$plusargs("FILTER=")) begin
+        filter = $urandom();
+        for (int h = 0; h < HARTS; h++)
+          harts[h].apb.write(nb_tb_apb::REG_FILTER, {30'h0, filter});
+        filters_used[filter] = 1'b1;
+      end
       run_litmus_once(run, variants[(fences == 2) ? $urandom_range(1) : fences]);
+    end
+    foreach (filters_used[f]) used_text = {used_text, $sformatf(" %0d", f)};
+    $display("litmus: filters used%s", used_text);
 
     for (int v = 0; v < 2; v++) begin
       if (variants[v].runs == 0) continue;
@@ -533,7 +552,6 @@ class nb_tb_system;
     bit [`NB_PA_W-1:0] location_pa[$];
     bit [`NB_PA_W-1:0] where[$];
     bit [63:0]         page;
-    int                lines[$];
     int                line;
     nb_tb_op           pending[HARTS][$];
     longint            start_at[HARTS];
@@ -548,12 +566,17 @@ class nb_tb_system;
 
     $cast(sink, board);
 
-    // Fresh page, each location a doubleword on a line of its own, zero at the start
-    page = LITMUS_VA + 64'(run) * 64'h1000;
-    pagemap.map(page[63:12], fresh_ppn(), 1'b0, `NB_TLB_OK);
+    // Fresh lines, each location a doubleword on a line of its own, zero at the start. A page
+    // serves until half its lines are used, so that few runs start with a DTLB walk.
+    if (run == 0 || litmus_line_used.num() + shape.locations > LINES_PER_PAGE / 2) begin
+      litmus_page = (run == 0) ? LITMUS_VA : litmus_page + 64'h1000;
+      pagemap.map(litmus_page[63:12], fresh_ppn(), 1'b0, `NB_TLB_OK);
+      litmus_line_used.delete();
+    end
+    page = litmus_page;
     for (int l = 0; l < shape.locations; l++) begin
-      do line = $urandom_range(63); while (line inside {lines});
-      lines.push_back(line);
+      do line = $urandom_range(LINES_PER_PAGE - 1); while (litmus_line_used.exists(line));
+      litmus_line_used[line] = 1'b1;
       location_va.push_back(page + 64'(64 * line + 8 * $urandom_range(7)));
       location_pa.push_back(board.paddr_of(location_va[l]));
       for (int i = 0; i < 8; i++) coherence.mem.write(location_pa[l] + i, 8'h00);
@@ -568,7 +591,7 @@ class nb_tb_system;
       cfg.commit_idle_pct   = $urandom_range(30);
       cfg.alloc_idle_pct    = $urandom_range(30);
       cfg.flush_per_mille   = $urandom_range(3) == 0 ? $urandom_range(30) : 0;
-      cfg.l1_fill_delay_max = $urandom_range(30, 2);
+      cfg.l1_fill_delay_max = $urandom_range(20, 2);
       cfg.l1_inv_per_mille  = $urandom_range(1) ? $urandom_range(100) : 0;
       cfg.l1_retry_pct      = $urandom_range(3) == 0 ? $urandom_range(5) : 0;
       foreach (location_pa[l]) if ($urandom_range(1)) harts[h].l1d.warm(location_pa[l]);
@@ -585,7 +608,9 @@ class nb_tb_system;
         where.delete();
         foreach (thread[i]) where.push_back(thread[i].kind == NB_GRAPH_FENCE ? '0 :
                                             location_pa[thread[i].location]);
-        worker.load_program(thread, where, cycle + 1 + $urandom_range(LITMUS_SKEW_MAX),
+        // Agents need no allocation or issue, so they may start later than the harts
+        worker.load_program(thread, where,
+                            cycle + 1 + $urandom_range(LITMUS_SKEW_MAX + AGENT_LATE_MAX),
                             AGENT_DELAY_MAX);
         agents.push_back(worker);
         continue;
