@@ -33,7 +33,7 @@ class nb_tb_system;
   localparam int     AGENT_LATE_MAX    = 24;
   localparam longint LITMUS_VA         = 64'h0000_0040_0000_0000;
   localparam int     LINES_PER_PAGE    = 64;
-  localparam int     FILTER_PERIOD     = 250;
+  localparam int     FILTER_PERIOD     = 125;
 
   virtual nb_lsu_if  vifs[HARTS];
   nb_tb_env          harts[HARTS];
@@ -90,7 +90,7 @@ class nb_tb_system;
     if (test == "mp_target")
       ok = cfg.randomize() with {
         num_ops == 3000;
-        load_pct == 60;
+        load_pct == 67;
         aligned_pct == 90;
         line_cross_pct == 2;
         page_cross_pct == 0;
@@ -519,10 +519,10 @@ class nb_tb_system;
     $display("litmus: %0d runs, fences %s", iterations,
              fences == 0 ? "never" : (fences == 1 ? "always" : "in half the runs"));
 
-    // Without a filter given, a new one is drawn now and then, which takes effect at once
+    // Without a filter given, another one is drawn now and then, which takes effect at once
     for (int run = 0; run < iterations; run++) begin
       if (run > 0 && run % FILTER_PERIOD == 0 && !$test$plusargs("FILTER=")) begin
-        filter = $urandom();
+        filter = filter + 2'($urandom_range(3, 1));
         for (int h = 0; h < HARTS; h++)
           harts[h].apb.write(nb_tb_apb::REG_FILTER, {30'h0, filter});
         filters_used[filter] = 1'b1;
