@@ -23,19 +23,6 @@ project.
    * - No.
      - Item
      - Reason or state
-   * - NB-1
-     - Two-hart testbench, ``make test MODE=tso SEED=17`` against a second hart
-     - The testbench drives one LSU. The constraint-graph checker and the litmus
-       shapes exist and pass their self-test (``selftest.graph``), but no run
-       drives them through two LSU instances yet.
-   * - NB-2
-     - ``make test LITMUS=<shape>``
-     - Depends on NB-1.
-   * - NB-4
-     - Measured target of at most 25% replays under two harts with one
-       invalidation per 50 cycles
-     - Depends on NB-1. Load-to-use, the commit rate and the program replay
-       rates are measured (see 1.2).
    * - NB-5
      - Unbounded proofs of forwarding, the replay rule and head progress
      - ``make formal`` proves load queue order by induction and checks the
@@ -52,7 +39,13 @@ project.
    * - NB-7
      - Two-hart directed tests of DR-03, DR-05, DR-06 and SR-2, and a slow
        uncached device for SR-4
-     - Depend on NB-1. The unit tests and the protocol models cover the rules.
+     - The two-hart testbench runs random traffic and the litmus shapes. The
+       directed tests are not written yet. The unit tests and the protocol
+       models cover the rules.
+   * - NB-8
+     - Resets, faults and agent readers in two-hart runs
+     - The two-hart random runs use neither resets nor faults, and agents act
+       only as the IRIW writers.
 
 1.2 Failing Tests and Missed Targets
 ------------------------------------
@@ -96,6 +89,12 @@ known. Each one measures a requirement that the design does not meet yet.
      - ``prog_rate.store_loop.rvwmo.115``
      - 50.3 per thousand (7 of 139 loads, up to 86 on other seeds). Scattered
        stores keep the store-address port busy, so younger loads pass them.
+   * - KT-7
+     - ``top.mp_target.rvwmo.47``
+     - Two-hart traffic with one invalidation per 50 cycles replays 51.7% of
+       committed loads (target at most 25%), and 47.1% with random
+       invalidations off. Most replays come from loads issued ahead of
+       unresolved older stores.
 
 1.3 Weaknesses
 --------------
