@@ -221,7 +221,7 @@ module nb_lsu #(
     wire [3:0]                   sq_cmt_valid;
     wire [2:0]                   lq_ready_n;
     wire [2:0]                   sq_ready_n;
-    wire [LQ_PTR_W-1:0]          chk_ptr;
+    wire [LQ_PTR_W-1:0]          rpl_ptr;
     wire                         sq_drain;
     wire                         lq_empty;
     wire                         sq_empty;
@@ -776,8 +776,12 @@ module nb_lsu #(
         .flush_keep     (lq_flush_keep),
         .head_tags      (lq_head_tags),
         .head_valid     (lq_head_valid),
-        .chk_ptr        (chk_ptr),
-        .ready_n        (lq_ready_n),
+        .chk_ptr        (rpl_ptr),
+        // The replay unit counts commit-ready loads from its own check
+        // pointer, which trails the window pointer given here.
+        /* verilator lint_off PINCONNECTEMPTY */
+        .ready_n        (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .l0_idx         (l0_idx),
         .l0_size        (l0_size),
         .l0_signed      (l0_signed),
@@ -980,9 +984,11 @@ module nb_lsu #(
         .lq_tail_ptr         (lq_tail_ptr),
         .sq_head_ptr         (sq_head_ptr),
         .head_tag            (s_head_tag),
+        .commit_n            (lq_commit_n),
         .flush_valid         (s_flush_valid),
         .flush_tag           (s_flush_tag),
-        .chk_ptr             (chk_ptr),
+        .rpl_ptr             (rpl_ptr),
+        .ready_n             (lq_ready_n),
         .win_valid           (win_valid),
         .win_done            (win_done),
         .win_nocheck         (win_nocheck),

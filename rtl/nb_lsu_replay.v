@@ -1,5 +1,5 @@
 // ============================================================================
-// nb_lsu_replay.v : epochs, in-order check, replay, compare and squash
+// nb_lsu_replay.v : in-order check, pipelined replay, compare and squash
 // ============================================================================
 `include "nb_lsu_defs.vh"
 
@@ -33,16 +33,18 @@ module nb_lsu_replay #(
     output wire                           rpl_wrap,
     output wire                           any_wrap,
 
-    // pointers and flush
+    // pointers, commit and flush
     input  wire [ LQ_PTR_W-1:0] lq_head_ptr,
     input  wire [ LQ_PTR_W-1:0] lq_tail_ptr,
     input  wire [ SQ_PTR_W-1:0] sq_head_ptr,
     input  wire [`NB_TAG_W-1:0] head_tag,
+    input  wire [          2:0] commit_n,
     input  wire                 flush_valid,
     input  wire [`NB_TAG_W-1:0] flush_tag,
-    output wire [ LQ_PTR_W-1:0] chk_ptr,
+    output wire [ LQ_PTR_W-1:0] rpl_ptr,
+    output wire [          2:0] ready_n,
 
-    // check window at chk_ptr
+    // window at rpl_ptr
     input wire [               3:0] win_valid,
     input wire [               3:0] win_done,
     input wire [               3:0] win_nocheck,
@@ -57,7 +59,7 @@ module nb_lsu_replay #(
     input wire [     4*EPOCH_W-1:0] win_fill,
     input wire [     4*EPOCH_W-1:0] win_rpl,
 
-    // detail of the entry at chk_ptr
+    // detail of the entry at rpl_ptr
     input wire [     `NB_TAG_W-1:0] det_tag,
     input wire [      `NB_PA_W-1:0] det_pa,
     input wire [    `NB_LINE_W-1:0] det_pa_hi,
@@ -129,19 +131,33 @@ module nb_lsu_replay #(
     // Local parameters
     // ========================================================================
     localparam BUCKET_W = `NB_BUCKET_W;
-    localparam BUCKETS = `NB_BUCKETS;
     localparam WIN_BITS = 8 * `NB_WIN_BYTES;
     localparam HALF_BITS = `NB_XLEN;
+    localparam TAG_W = `NB_TAG_W;
+    localparam SSIT_W = `NB_SSIT_IDX_W;
 
     localparam [LQ_IDX_W:0] LQ_SIZE = LQ_DEPTH[LQ_IDX_W:0];
-    localparam [EPOCH_W-1:0] EPOCH_ONE = 1;
-    localparam [EPOCH_W-1:0] EPOCH_LAST = {EPOCH_W{1'b1}};
 
-    // Engine states
-    localparam [1:0] ST_IDLE = 2'd0;
-    localparam [1:0] ST_READ = 2'd1;
-    localparam [1:0] ST_CMP = 2'd2;
-    localparam [1:0] ST_LATE = 2'd3;
+    // Load fields carried from the read pointer to the compare stage
+    localparam F_UNRES_SSIT = 0;
+    localparam F_SSIT = F_UNRES_SSIT + SSIT_W;
+    localparam F_BUCKET1 = F_SSIT + SSIT_W;
+    localparam F_BUCKET0 = F_BUCKET1 + BUCKET_W;
+    localparam F_UNRES = F_BUCKET0 + BUCKET_W;
+    localparam F_REORD = F_UNRES + 1;
+    localparam F_NOCHECK = F_REORD + 1;
+    localparam F_SPLIT = F_NOCHECK + 1;
+    localparam F_SIGNED = F_SPLIT + 1;
+    localparam F_SIZE = F_SIGNED + 1;
+    localparam F_OFFSET = F_SIZE + `NB_SIZE_W;
+    localparam F_TAG = F_OFFSET + 3;
+    localparam INFO_W = F_TAG + TAG_W;
+
+    // Change flags, each set by an event since the load executed
+    localparam C_SNOOP = 0;
+    localparam C_FILL = 1;
+    localparam C_OLDER = 2;
+    localparam CHG_W = 3;
 
     // ========================================================================
     // Pointer helpers
@@ -175,362 +191,460 @@ module nb_lsu_replay #(
     endfunction
 
     // ========================================================================
-    // Epoch counters
+    // Epoch counters and window decision
     // ========================================================================
-    reg  [BUCKETS*EPOCH_W-1:0] snoop_epochs_reg;
-    reg  [        EPOCH_W-1:0] fill_epoch_reg;
-    reg  [        EPOCH_W-1:0] rpl_epoch_reg;
-
-    wire [       BUCKET_W-1:0] inv_bucket;
-    wire [        BUCKETS-1:0] snoop_inc;
-    wire                       rpl_issue;
-    wire                       live;
+    wire [BUCKET_W-1:0] inv_bucket;
+    wire                snoop_changed;
+    wire                fill_changed;
+    wire                older_replayed;
+    wire [         3:0] need_replay;
+    wire                rpl_issue;
+    wire                live;
 
     // Nothing is requested, accepted or reported while in reset
     assign live = !rst;
 
-    // The bucket hash reads page-offset bits only. The upper line bits and
-    // the zero byte offset stay unused.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [`NB_LINE_W-1:0] inv_line_unused;
-    wire [          11:0] inv_page_off;
-    assign inv_line_unused = s_ev_inv_line;
-    assign inv_page_off    = {s_ev_inv_line[5:0], 6'b000000};
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign inv_bucket = `NB_BUCKET_OF(inv_page_off);
-
-    genvar b;
-    generate
-        for (b = 0; b < BUCKETS; b = b + 1) begin : g_bucket
-            assign snoop_inc[b]  = live && s_ev_inv_valid && (inv_bucket == b);
-            assign snoop_wrap[b] = snoop_inc[b] && (snoop_epochs_reg[b*EPOCH_W+:EPOCH_W] == EPOCH_LAST);
-
-            always @(posedge clk) begin
-                if (rst) begin
-                    snoop_epochs_reg[b*EPOCH_W+:EPOCH_W] <= {EPOCH_W{1'b0}};
-                end else if (snoop_inc[b]) begin
-                    snoop_epochs_reg[b*EPOCH_W+:EPOCH_W] <= snoop_epochs_reg[b*EPOCH_W+:EPOCH_W] + EPOCH_ONE;
-                end
-            end
-        end
-    endgenerate
-
-    always @(posedge clk) begin
-        if (rst) begin
-            fill_epoch_reg <= {EPOCH_W{1'b0}};
-            rpl_epoch_reg  <= {EPOCH_W{1'b0}};
-        end else begin
-            if (s_ev_fill_valid) begin
-                fill_epoch_reg <= fill_epoch_reg + EPOCH_ONE;
-            end
-            if (rpl_issue) begin
-                rpl_epoch_reg <= rpl_epoch_reg + EPOCH_ONE;
-            end
-        end
-    end
-
-    // A wrap pulses in the cycle of the increment that returns the counter to zero
-    assign fill_wrap = live && s_ev_fill_valid && (fill_epoch_reg == EPOCH_LAST);
-    assign rpl_wrap  = rpl_issue && (rpl_epoch_reg == EPOCH_LAST);
-    assign any_wrap  = (|snoop_wrap) || fill_wrap || rpl_wrap;
-
-    assign snoop_epochs = snoop_epochs_reg;
-    assign fill_epoch   = fill_epoch_reg;
-    assign rpl_epoch    = rpl_epoch_reg;
+    nb_lsu_replay_filter #(
+        .EPOCH_W(EPOCH_W)
+    ) u_filter (
+        .clk            (clk),
+        .rst            (rst),
+        .filter         (filter),
+        .s_ev_inv_valid (s_ev_inv_valid),
+        .s_ev_inv_line  (s_ev_inv_line),
+        .s_ev_fill_valid(s_ev_fill_valid),
+        .rpl_issue      (rpl_issue),
+        .snoop_epochs   (snoop_epochs),
+        .fill_epoch     (fill_epoch),
+        .rpl_epoch      (rpl_epoch),
+        .snoop_wrap     (snoop_wrap),
+        .fill_wrap      (fill_wrap),
+        .rpl_wrap       (rpl_wrap),
+        .any_wrap       (any_wrap),
+        .inv_bucket     (inv_bucket),
+        .win_reord      (win_reord),
+        .win_unres      (win_unres),
+        .win_wrapped    (win_wrapped),
+        .win_split      (win_split),
+        .win_snoop0     (win_snoop0),
+        .win_snoop1     (win_snoop1),
+        .win_bucket0    (win_bucket0),
+        .win_bucket1    (win_bucket1),
+        .win_fill       (win_fill),
+        .win_rpl        (win_rpl),
+        .snoop_changed  (snoop_changed),
+        .fill_changed   (fill_changed),
+        .older_replayed (older_replayed),
+        .need_replay    (need_replay)
+    );
 
     // ========================================================================
-    // Check pointer
+    // Read and check pointers
     // ========================================================================
+    reg  [LQ_PTR_W-1:0] rd_reg;
     reg  [LQ_PTR_W-1:0] chk_reg;
-    wire [  LQ_IDX_W:0] chk_depth;
+    wire [LQ_PTR_W-1:0] chk_ptr;
     wire [  LQ_IDX_W:0] tail_depth;
+    wire [  LQ_IDX_W:0] rd_depth;
+    wire [  LQ_IDX_W:0] chk_depth;
+    wire                rd_beyond;
     wire                chk_beyond;
-    wire [  LQ_IDX_W:0] chk_avail;
-    wire [         2:0] pass_count;
+    wire [  LQ_IDX_W:0] rd_avail;
+    wire [  LQ_IDX_W:0] checked;
+    reg  [  LQ_IDX_W:0] commit_count;
+    wire [  LQ_IDX_W:0] ready_left;
 
-    // Pull the pointer back to the tail when a flush has removed entries it passed
-    assign chk_depth  = lq_dist(chk_reg, lq_head_ptr);
+    // Pull a pointer back to the tail when a flush has removed entries it passed
     assign tail_depth = lq_dist(lq_tail_ptr, lq_head_ptr);
+    assign rd_depth   = lq_dist(rd_reg, lq_head_ptr);
+    assign chk_depth  = lq_dist(chk_reg, lq_head_ptr);
+    assign rd_beyond  = rd_depth > tail_depth;
     assign chk_beyond = chk_depth > tail_depth;
+    assign rpl_ptr    = rd_beyond ? lq_tail_ptr : rd_reg;
     assign chk_ptr    = chk_beyond ? lq_tail_ptr : chk_reg;
-    assign chk_avail  = chk_beyond ? {(LQ_IDX_W + 1) {1'b0}} : tail_depth - chk_depth;
+    assign rd_avail   = rd_beyond ? {(LQ_IDX_W + 1) {1'b0}} : tail_depth - rd_depth;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            chk_reg <= {LQ_PTR_W{1'b0}};
-        end else begin
-            chk_reg <= lq_ptr_add(chk_ptr, pass_count);
-        end
+    // Commit-ready count of the checked entries
+    always @(*) begin
+        commit_count      = {(LQ_IDX_W + 1) {1'b0}};
+        commit_count[2:0] = commit_n;
     end
 
+    assign checked    = chk_beyond ? tail_depth : chk_depth;
+    assign ready_left = (checked > commit_count) ? checked - commit_count : {(LQ_IDX_W + 1) {1'b0}};
+    assign ready_n    = (ready_left > 4) ? 3'd4 : ready_left[2:0];
+
     // ========================================================================
-    // Filter decision per window entry
+    // Flush compare
     // ========================================================================
-    wire [3:0] snoop_changed;
-    wire [3:0] fill_changed;
-    wire [3:0] reord_eff;
-    wire [3:0] need_replay;
-    wire [3:0] entry_ready;
-    wire [3:0] entry_pass;
+    wire [TAG_W-1:0] flush_age;
+
+    assign flush_age = flush_tag - head_tag;
+
+    function removed_by_flush;
+        input [TAG_W-1:0] tag;
+        begin
+            removed_by_flush = flush_valid && ((tag - head_tag) >= flush_age);
+        end
+    endfunction
+
+    // ========================================================================
+    // Pipeline state
+    // ========================================================================
+    // Request stage, one load or one line of a split load
+    reg                     rq_valid_reg;
+    reg                     rq_read_reg;
+    reg                     rq_last_reg;
+    reg [     `NB_PA_W-1:0] rq_addr_reg;
+    reg [     LQ_IDX_W-1:0] rq_idx_reg;
+    reg [       INFO_W-1:0] rq_info_reg;
+    reg [        CHG_W-1:0] rq_chg_reg;
+
+    // SB data and premature value stage
+    reg                     s1_valid_reg;
+    reg                     s1_read_reg;
+    reg                     s1_last_reg;
+    reg [       INFO_W-1:0] s1_info_reg;
+    reg [        CHG_W-1:0] s1_chg_reg;
+
+    // L1D response stage
+    reg                     s2_valid_reg;
+    reg                     s2_read_reg;
+    reg                     s2_last_reg;
+    reg [       INFO_W-1:0] s2_info_reg;
+    reg [        CHG_W-1:0] s2_chg_reg;
+    reg [     WIN_BITS-1:0] s2_sb_data_reg;
+    reg [`NB_WIN_BYTES-1:0] s2_sb_mask_reg;
+    reg [     `NB_XLEN-1:0] s2_prem_reg;
+
+    // Compare stage
+    reg                     s3_valid_reg;
+    reg                     s3_read_reg;
+    reg [       INFO_W-1:0] s3_info_reg;
+    reg [        CHG_W-1:0] s3_chg_reg;
+    reg                     s3_hit_reg;
+    reg                     s3_miss_reg;
+    reg [   `NB_MSHR_W-1:0] s3_mshr_reg;
+    reg [     `NB_XLEN-1:0] s3_prem_reg;
+
+    // First line of a split load, kept for its compare
+    reg                     lo_sent_reg;
+    reg                     lo_older_reg;
+    reg                     lo_hit_reg;
+    reg                     lo_miss_reg;
+    reg                     lo_filled_reg;
+    reg [   `NB_MSHR_W-1:0] lo_mshr_reg;
+
+    // merged read data
+    reg [     WIN_BITS-1:0] data_lo_reg;
+    reg [    HALF_BITS-1:0] data_hi_reg;
+
+    // Load at the check pointer waiting for the fill of a missed line
+    reg [              1:0] hold_reg;
+    reg [   `NB_MSHR_W-1:0] hold_mshr0_reg;
+    reg [   `NB_MSHR_W-1:0] hold_mshr1_reg;
+    reg [        TAG_W-1:0] hold_tag_reg;
+
+    // Mismatch waiting for the late port
+    reg                     late_valid_reg;
+    reg [        TAG_W-1:0] late_tag_reg;
+    reg [     `NB_XLEN-1:0] late_data_reg;
+    reg                     late_unres_reg;
+    reg                     late_epoch_reg;
+    reg [       SSIT_W-1:0] late_ssit_reg;
+    reg [       SSIT_W-1:0] late_unres_ssit_reg;
+
+    reg                     wait_flush_reg;
+    reg                     own1_hop_reg;
+    reg                     own2_hop_reg;
+    reg                     hop_ready_reg;
+
+    // ========================================================================
+    // Events seen by loads in flight
+    // ========================================================================
+    function [CHG_W-1:0] chg_update;
+        input [CHG_W-1:0] chg;
+        input [INFO_W-1:0] info;
+        begin
+            chg_update = chg;
+            if (s_ev_inv_valid &&
+                ((inv_bucket == info[F_BUCKET0+:BUCKET_W]) ||
+                 (info[F_SPLIT] && (inv_bucket == info[F_BUCKET1+:BUCKET_W])))) begin
+                chg_update[C_SNOOP] = 1'b1;
+            end
+            if (s_ev_fill_valid) begin
+                chg_update[C_FILL] = 1'b1;
+            end
+        end
+    endfunction
+
+    // ========================================================================
+    // Read pointer stage
+    // ========================================================================
+    wire [       3:0] entry_ready;
+    wire [       3:0] entry_pass;
+    wire              busy;
+    wire              fast;
+    wire              rq_go;
+    wire              rq_free;
+    wire              sq_clear;
+    wire              r0_ok;
+    wire              r0_need;
+    wire              r0_read;
+    wire              r0_skip;
+    wire              r0_load;
+    wire              r0_first_line;
+    wire              r0_advance;
+    wire [INFO_W-1:0] r0_info;
+    wire [ CHG_W-1:0] r0_chg;
+    wire              r0_older;
 
     genvar w;
     generate
         for (w = 0; w < 4; w = w + 1) begin : g_win
-            wire [BUCKET_W-1:0] bucket0;
-            wire [BUCKET_W-1:0] bucket1;
-            wire [ EPOCH_W-1:0] epoch0;
-            wire [ EPOCH_W-1:0] epoch1;
-            wire                rpl_changed;
-
-            assign bucket0 = win_bucket0[w*BUCKET_W+:BUCKET_W];
-            assign bucket1 = win_bucket1[w*BUCKET_W+:BUCKET_W];
-            assign epoch0  = snoop_epochs_reg[bucket0*EPOCH_W+:EPOCH_W];
-            assign epoch1  = snoop_epochs_reg[bucket1*EPOCH_W+:EPOCH_W];
-
-            assign snoop_changed[w] = win_wrapped[w] ||
-                                      (win_snoop0[w*EPOCH_W+:EPOCH_W] != epoch0) ||
-                                      (win_split[w] && (win_snoop1[w*EPOCH_W+:EPOCH_W] != epoch1));
-            assign fill_changed[w] = win_wrapped[w] || (win_fill[w*EPOCH_W+:EPOCH_W] != fill_epoch_reg);
-
-            // A replay of an older load after this one executed counts as reordering
-            assign rpl_changed  = win_wrapped[w] || (win_rpl[w*EPOCH_W+:EPOCH_W] != rpl_epoch_reg);
-            assign reord_eff[w] = win_reord[w] || rpl_changed;
-
-            assign need_replay[w]   = (filter == `NB_FILTER_ALL) ||
-                                      ((filter == `NB_FILTER_NO_REORD) && (reord_eff[w] || win_unres[w])) ||
-                                      ((filter == `NB_FILTER_NUS_NRS) &&
-                                       (win_unres[w] || (reord_eff[w] && snoop_changed[w]))) ||
-                                      ((filter == `NB_FILTER_NUS_NRM) &&
-                                       (win_unres[w] || (reord_eff[w] && fill_changed[w])));
-
-            assign entry_ready[w] = win_valid[w] && win_done[w] && (chk_avail > w);
+            assign entry_ready[w] = win_valid[w] && win_done[w] && (rd_avail > w);
             assign entry_pass[w]  = entry_ready[w] && (win_nocheck[w] || !need_replay[w]);
         end
     endgenerate
 
-    // ========================================================================
-    // Replay engine
-    // ========================================================================
-    reg  [               1:0] state_reg;
-    reg                       wait_flush_reg;
-    reg                       first_req_reg;
-    reg                       prem_load_reg;
-    reg  [     `NB_TAG_W-1:0] rpl_tag_reg;
-    reg  [      `NB_PA_W-1:0] rpl_pa_reg;
-    reg  [    `NB_LINE_W-1:0] rpl_line_hi_reg;
-    reg                       rpl_split_reg;
-    reg  [    `NB_SIZE_W-1:0] rpl_size_reg;
-    reg                       rpl_signed_reg;
-    reg  [      SQ_PTR_W-1:0] rpl_sq_pos_reg;
-    reg  [`NB_SSIT_IDX_W-1:0] rpl_ssit_reg;
-    reg  [`NB_SSIT_IDX_W-1:0] rpl_unres_ssit_reg;
-    reg                       rpl_unres_reg;
-    reg                       rpl_epoch_cause_reg;
-    reg  [      `NB_XLEN-1:0] prem_reg;
+    // Loads pass straight from the window while nothing is in flight
+    assign busy = rq_valid_reg || s1_valid_reg || s2_valid_reg || s3_valid_reg;
+    assign fast = !busy && !late_valid_reg && !wait_flush_reg && (hold_reg == 2'b00);
 
-    // per half, 0 for the first line and 1 for the second line of a split load
-    reg  [               1:0] req_pend_reg;
-    reg  [               1:0] fill_wait_reg;
-    reg  [               1:0] got_reg;
-    reg  [    `NB_MSHR_W-1:0] mshr_lo_reg;
-    reg  [    `NB_MSHR_W-1:0] mshr_hi_reg;
+    assign rq_go = rq_valid_reg && (!rq_read_reg || !hop_rd_valid);
+    assign rq_free = !rq_valid_reg || rq_go;
 
-    // response routing, one stage per cycle of port latency
-    reg                       own1_mine_reg;
-    reg                       own1_half_reg;
-    reg                       own1_hop_reg;
-    reg                       own2_mine_reg;
-    reg                       own2_half_reg;
-    reg                       own2_hop_reg;
-    reg                       hop_ready_reg;
+    // The store queue head never passes a load's position, so the check
+    // made here still holds when the request leaves a cycle later.
+    assign sq_clear = (sq_head_ptr == det_sq_pos);
 
-    // store buffer bytes held until the L1D answers
-    reg  [      WIN_BITS-1:0] sb_lo_data_reg;
-    reg  [ `NB_WIN_BYTES-1:0] sb_lo_mask_reg;
-    reg  [     HALF_BITS-1:0] sb_hi_data_reg;
-    reg  [               7:0] sb_hi_mask_reg;
+    assign r0_ok   = live && !flush_valid && !wait_flush_reg && !late_valid_reg &&
+                     (hold_reg == 2'b00) && rq_free && entry_ready[0];
+    assign r0_need = !win_nocheck[0] && need_replay[0];
+    assign r0_read = r0_ok && r0_need && sq_clear;
+    assign r0_skip = r0_ok && !r0_need && busy;
+    assign r0_load = r0_read || r0_skip;
 
-    // merged read data
-    reg  [      WIN_BITS-1:0] data_lo_reg;
-    reg  [     HALF_BITS-1:0] data_hi_reg;
+    assign r0_first_line = r0_read && win_split[0] && !lo_sent_reg;
+    assign r0_advance = r0_load && !r0_first_line;
 
-    // mismatch result waiting for the late port
-    reg  [      `NB_XLEN-1:0] late_data_reg;
+    // A request leaving in this cycle belongs to an older load, or to the
+    // first line of this one, whose own flag was taken a cycle earlier.
+    assign r0_older = lo_sent_reg ? lo_older_reg : (older_replayed || rpl_issue);
 
-    wire [     `NB_TAG_W-1:0] rpl_age;
-    wire [     `NB_TAG_W-1:0] flush_age;
-    wire                      abandon;
-    wire                      start;
-    wire                      epoch_cause;
-    wire                      sq_clear;
-    wire                      rpl_want;
-    wire                      issue_half;
-    wire [      `NB_PA_W-1:0] issue_addr;
-    wire                      hop_take;
-    wire                      resp_mine;
-    wire                      resp_hit;
-    wire                      resp_miss;
-    wire                      resp_retry;
-    wire [      WIN_BITS-1:0] merged_lo;
-    wire [     HALF_BITS-1:0] merged_hi;
-    wire [               1:0] got_next;
-    wire [               1:0] got_need;
-    wire                      fill_lo;
-    wire                      fill_hi;
-    wire                      squash_fire;
-
-    // Entry under replay removed by a flush
-    assign rpl_age   = rpl_tag_reg - head_tag;
-    assign flush_age = flush_tag - head_tag;
-    assign abandon   = flush_valid && (state_reg != ST_IDLE) && (rpl_age >= flush_age);
-
-    // No start in a flush cycle, which may remove the entry
-    assign start       = live && (state_reg == ST_IDLE) && !wait_flush_reg && !flush_valid &&
-                         entry_ready[0] && !win_nocheck[0] && need_replay[0];
-
-    assign epoch_cause = (filter == `NB_FILTER_NUS_NRS) ? snoop_changed[0] :
-                         (filter == `NB_FILTER_NUS_NRM) ? fill_changed[0] :
-                         (snoop_changed[0] || fill_changed[0]);
-
-    // ------------------------------------------------------------------------
-    // Request side
-    // ------------------------------------------------------------------------
-    assign sq_clear   = (sq_head_ptr == rpl_sq_pos_reg);
-    assign rpl_want   = live && (state_reg == ST_READ) && sq_clear && (|req_pend_reg);
-    assign rpl_issue  = rpl_want && !hop_rd_valid;
-    assign issue_half = !req_pend_reg[0];
-    assign issue_addr = issue_half ? {rpl_line_hi_reg, 6'b000000} : rpl_pa_reg;
-    assign hop_take   = hop_rd_valid && hop_rd_ready;
-
-    // ------------------------------------------------------------------------
-    // Response side
-    // ------------------------------------------------------------------------
-    assign resp_mine  = own2_mine_reg && m_rp_resp_valid;
-    assign resp_hit   = resp_mine && (m_rp_resp_code == `NB_RESP_HIT);
-    assign resp_miss  = resp_mine && (m_rp_resp_code == `NB_RESP_MISS);
-    assign resp_retry = resp_mine && !resp_hit && !resp_miss;
-
-    genvar k;
-    generate
-        for (k = 0; k < `NB_WIN_BYTES; k = k + 1) begin : g_merge
-            assign merged_lo[k*8+:8] = sb_lo_mask_reg[k] ? sb_lo_data_reg[k*8+:8] : m_rp_resp_data[k*8+:8];
-        end
-        for (k = 0; k < 8; k = k + 1) begin : g_merge_hi
-            assign merged_hi[k*8+:8] = sb_hi_mask_reg[k] ? sb_hi_data_reg[k*8+:8] : m_rp_resp_data[k*8+:8];
-        end
-    endgenerate
-
-    assign got_need = {rpl_split_reg, 1'b1};
-    assign got_next = got_reg | {resp_hit && own2_half_reg, resp_hit && !own2_half_reg};
-    assign fill_lo  = fill_wait_reg[0] && s_ev_fill_valid && (s_ev_fill_mshr == mshr_lo_reg);
-    assign fill_hi  = fill_wait_reg[1] && s_ev_fill_valid && (s_ev_fill_mshr == mshr_hi_reg);
-
-    // ------------------------------------------------------------------------
-    // Compare stage
-    // ------------------------------------------------------------------------
-    wire [WIN_BITS-1:0] window_bytes;
-    wire [`NB_XLEN-1:0] raw_value;
-    reg  [`NB_XLEN-1:0] replay_value;
-    reg  [`NB_XLEN-1:0] size_mask;
-    wire                value_match;
-
-    assign window_bytes = {
-        rpl_split_reg ? data_hi_reg : data_lo_reg[WIN_BITS-1:HALF_BITS], data_lo_reg[HALF_BITS-1:0]
+    assign r0_info = {
+        det_tag,
+        det_pa[2:0],
+        det_size,
+        det_signed,
+        win_split[0],
+        win_nocheck[0],
+        win_reord[0],
+        win_unres[0],
+        win_bucket0[BUCKET_W-1:0],
+        win_bucket1[BUCKET_W-1:0],
+        det_ssit,
+        det_unres_ssit
     };
-    assign raw_value = window_bytes[{1'b0, rpl_pa_reg[2:0], 3'b000}+:`NB_XLEN];
+    assign r0_chg = chg_update({r0_older, fill_changed, snoop_changed}, r0_info);
 
-    always @(*) begin
-        case (rpl_size_reg)
-            `NB_SZ_BYTE: begin
-                size_mask    = 64'h0000_0000_0000_00ff;
-                replay_value = {{56{rpl_signed_reg && raw_value[7]}}, raw_value[7:0]};
-            end
-            `NB_SZ_HALF: begin
-                size_mask    = 64'h0000_0000_0000_ffff;
-                replay_value = {{48{rpl_signed_reg && raw_value[15]}}, raw_value[15:0]};
-            end
-            `NB_SZ_WORD: begin
-                size_mask    = 64'h0000_0000_ffff_ffff;
-                replay_value = {{32{rpl_signed_reg && raw_value[31]}}, raw_value[31:0]};
-            end
-            default: begin
-                size_mask    = 64'hffff_ffff_ffff_ffff;
-                replay_value = raw_value;
-            end
-        endcase
-    end
+    // ========================================================================
+    // Compare stage
+    // ========================================================================
+    wire                s3_removed;
+    wire                s3_live;
+    wire                s3_unres;
+    wire                s3_reord_eff;
+    wire                s3_need;
+    wire                s3_split;
+    wire                s3_all_hit;
+    wire                s3_data;
+    wire                s3_pass;
+    wire                s3_mismatch;
+    wire                s3_stop;
+    wire                kill;
+    wire                fill_now_lo;
+    wire                fill_now_s3;
+    wire                wait_line0;
+    wire                wait_line1;
+    wire                epoch_cause;
+    wire                value_match;
+    wire [`NB_XLEN-1:0] replay_value;
 
-    assign value_match = ((replay_value ^ prem_reg) & size_mask) == {`NB_XLEN{1'b0}};
+    assign s3_removed = removed_by_flush(s3_info_reg[F_TAG+:TAG_W]);
+    assign s3_live = s3_valid_reg && !s3_removed;
+    assign s3_unres = s3_info_reg[F_UNRES];
+    assign s3_split = s3_info_reg[F_SPLIT];
+    assign s3_reord_eff = s3_info_reg[F_REORD] || s3_chg_reg[C_OLDER];
 
-    // ------------------------------------------------------------------------
+    // Final decision, after every older load has passed
+    assign s3_need = !s3_info_reg[F_NOCHECK] &&
+                     ((filter == `NB_FILTER_ALL) ||
+                      ((filter == `NB_FILTER_NO_REORD) && (s3_reord_eff || s3_unres)) ||
+                      ((filter == `NB_FILTER_NUS_NRS) && (s3_unres || (s3_reord_eff && s3_chg_reg[C_SNOOP]))) ||
+                      ((filter == `NB_FILTER_NUS_NRM) && (s3_unres || (s3_reord_eff && s3_chg_reg[C_FILL]))));
+
+    assign s3_all_hit = s3_hit_reg && (!s3_split || lo_hit_reg);
+    assign s3_data = s3_read_reg && s3_all_hit;
+    assign s3_pass = s3_live && (!s3_need || (s3_data && value_match));
+    assign s3_mismatch = s3_live && s3_need && s3_data && !value_match;
+    assign s3_stop = s3_live && s3_need && !s3_data;
+
+    // Younger loads in flight are dropped and read again
+    assign kill = s3_mismatch || s3_stop;
+
+    // A fill can come in the compare cycle, after the miss response
+    assign fill_now_lo = s_ev_fill_valid && (s_ev_fill_mshr == lo_mshr_reg);
+    assign fill_now_s3 = s_ev_fill_valid && (s_ev_fill_mshr == s3_mshr_reg);
+    assign wait_line0 = s3_split ? (lo_miss_reg && !lo_filled_reg && !fill_now_lo) : (s3_miss_reg && !fill_now_s3);
+    assign wait_line1 = s3_split && s3_miss_reg && !fill_now_s3;
+
+    assign epoch_cause = (filter == `NB_FILTER_NUS_NRS) ? s3_chg_reg[C_SNOOP] :
+                         (filter == `NB_FILTER_NUS_NRM) ? s3_chg_reg[C_FILL] :
+                         (s3_chg_reg[C_SNOOP] || s3_chg_reg[C_FILL]);
+
+    nb_lsu_replay_cmp u_cmp (
+        .data_lo     (data_lo_reg),
+        .data_hi     (data_hi_reg),
+        .split       (s3_split),
+        .offset      (s3_info_reg[F_OFFSET+:3]),
+        .size        (s3_info_reg[F_SIZE+:`NB_SIZE_W]),
+        .signed_load (s3_info_reg[F_SIGNED]),
+        .premature   (s3_prem_reg),
+        .replay_value(replay_value),
+        .value_match (value_match)
+    );
+
+    // ========================================================================
+    // Late result and squash
+    // ========================================================================
+    wire late_removed;
+    wire late_live;
+    wire squash_fire;
+    wire hold_removed;
+
+    assign late_removed = removed_by_flush(late_tag_reg);
+    assign late_live    = late_valid_reg && !late_removed;
+    assign squash_fire  = live && late_live && !hop_late_valid;
+    assign hold_removed = removed_by_flush(hold_tag_reg);
+
+    // ========================================================================
     // Pass count
-    // ------------------------------------------------------------------------
+    // ========================================================================
     wire [2:0] lead_after_first;
     reg  [2:0] pass_count_r;
+    wire [2:0] pass_count;
 
-    assign squash_fire = live && (state_reg == ST_LATE) && !hop_late_valid;
-
+    // verilog_format: off
     assign lead_after_first = !entry_pass[1] ? 3'd1 :
                               !entry_pass[2] ? 3'd2 :
                               !entry_pass[3] ? 3'd3 : 3'd4;
+    // verilog_format: on
 
     always @(*) begin
         pass_count_r = 3'd0;
         if (!wait_flush_reg) begin
-            case (state_reg)
-                ST_IDLE: begin
-                    if (entry_pass[0]) begin
-                        pass_count_r = lead_after_first;
-                    end
+            if (late_valid_reg) begin
+                pass_count_r = {2'b00, squash_fire};
+            end else if (busy) begin
+                pass_count_r = {2'b00, s3_pass};
+            end else if (fast) begin
+                if (entry_pass[0]) begin
+                    pass_count_r = lead_after_first;
                 end
-                ST_CMP: begin
-                    if (value_match) begin
-                        pass_count_r = lead_after_first;
-                    end
-                end
-                ST_LATE: begin
-                    if (squash_fire) begin
-                        pass_count_r = 3'd1;
-                    end
-                end
-                default: pass_count_r = 3'd0;
-            endcase
+            end
         end
     end
 
     assign pass_count = pass_count_r;
 
-    // ------------------------------------------------------------------------
-    // Control registers
-    // ------------------------------------------------------------------------
+    // ========================================================================
+    // Pointer registers
+    // ========================================================================
+    wire [LQ_PTR_W-1:0] rd_next;
+
+    assign rd_next = kill ? chk_ptr : lq_ptr_add(rpl_ptr, (busy ? 3'd0 : pass_count) + {2'b00, r0_advance});
+
     always @(posedge clk) begin
         if (rst) begin
-            state_reg      <= ST_IDLE;
+            rd_reg  <= {LQ_PTR_W{1'b0}};
+            chk_reg <= {LQ_PTR_W{1'b0}};
+        end else begin
+            rd_reg  <= rd_next;
+            chk_reg <= lq_ptr_add(chk_ptr, pass_count);
+        end
+    end
+
+    // ========================================================================
+    // Pipeline control
+    // ========================================================================
+    wire rq_removed;
+    wire s1_removed;
+    wire s2_removed;
+    wire s2_hit;
+    wire s2_miss;
+    wire hop_take;
+
+    assign rq_removed = removed_by_flush(rq_info_reg[F_TAG+:TAG_W]);
+    assign s1_removed = removed_by_flush(s1_info_reg[F_TAG+:TAG_W]);
+    assign s2_removed = removed_by_flush(s2_info_reg[F_TAG+:TAG_W]);
+    assign hop_take = hop_rd_valid && hop_rd_ready;
+
+    assign s2_hit = s2_valid_reg && s2_read_reg && m_rp_resp_valid && (m_rp_resp_code == `NB_RESP_HIT);
+    assign s2_miss = s2_valid_reg && s2_read_reg && m_rp_resp_valid && (m_rp_resp_code == `NB_RESP_MISS);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            rq_valid_reg   <= 1'b0;
+            s1_valid_reg   <= 1'b0;
+            s2_valid_reg   <= 1'b0;
+            s3_valid_reg   <= 1'b0;
+            lo_sent_reg    <= 1'b0;
+            hold_reg       <= 2'b00;
+            late_valid_reg <= 1'b0;
             wait_flush_reg <= 1'b0;
-            first_req_reg  <= 1'b0;
-            prem_load_reg  <= 1'b0;
-            req_pend_reg   <= 2'b00;
-            fill_wait_reg  <= 2'b00;
-            got_reg        <= 2'b00;
-            own1_mine_reg  <= 1'b0;
             own1_hop_reg   <= 1'b0;
-            own2_mine_reg  <= 1'b0;
             own2_hop_reg   <= 1'b0;
             hop_ready_reg  <= 1'b0;
         end else begin
             hop_ready_reg <= 1'b1;
-            prem_load_reg <= start;
             own1_hop_reg  <= hop_take;
             own2_hop_reg  <= own1_hop_reg;
 
-            // Only stage one is cleared on an abandon. A response already in
-            // stage two arrives while the engine is idle, because no replay
-            // starts in a flush cycle.
-            own1_mine_reg <= rpl_issue && !abandon;
-            own2_mine_reg <= own1_mine_reg;
+            // request stage
+            if (kill || rq_removed) begin
+                rq_valid_reg <= 1'b0;
+            end else if (rq_free) begin
+                rq_valid_reg <= r0_load;
+            end
 
-            if (rpl_issue) begin
-                first_req_reg <= 1'b0;
+            // stages after the request
+            s1_valid_reg <= rq_go && !rq_removed && !kill;
+            s2_valid_reg <= s1_valid_reg && !s1_removed && !kill;
+            s3_valid_reg <= s2_valid_reg && s2_last_reg && !s2_removed && !kill;
+
+            // split load between its two lines
+            if (kill || flush_valid || r0_advance) begin
+                lo_sent_reg <= 1'b0;
+            end else if (r0_first_line) begin
+                lo_sent_reg <= 1'b1;
+            end
+
+            // missed load waits for its fills
+            if (hold_removed) begin
+                hold_reg <= 2'b00;
+            end else if (s3_stop) begin
+                hold_reg <= {wait_line1, wait_line0} & {2{s3_read_reg}};
+            end else begin
+                hold_reg <= hold_reg & ~{s_ev_fill_valid && (s_ev_fill_mshr == hold_mshr1_reg),
+                                         s_ev_fill_valid && (s_ev_fill_mshr == hold_mshr0_reg)};
+            end
+
+            // mismatch until the squash is sent
+            if (s3_mismatch) begin
+                late_valid_reg <= 1'b1;
+            end else if (squash_fire || late_removed) begin
+                late_valid_reg <= 1'b0;
             end
 
             // wait for the flush of younger entries after a squash
@@ -538,144 +652,139 @@ module nb_lsu_replay #(
                 if (flush_valid || (lq_tail_ptr == chk_ptr)) begin
                     wait_flush_reg <= 1'b0;
                 end
-            end else if (squash_fire && !abandon) begin
+            end else if (squash_fire) begin
                 wait_flush_reg <= 1'b1;
-            end
-
-            if (abandon) begin
-                state_reg     <= ST_IDLE;
-                req_pend_reg  <= 2'b00;
-                fill_wait_reg <= 2'b00;
-                got_reg       <= 2'b00;
-            end else begin
-                case (state_reg)
-                    ST_IDLE: begin
-                        if (start) begin
-                            state_reg     <= ST_READ;
-                            first_req_reg <= 1'b1;
-                            req_pend_reg  <= {win_split[0], 1'b1};
-                            fill_wait_reg <= 2'b00;
-                            got_reg       <= 2'b00;
-                        end
-                    end
-                    ST_READ: begin
-                        req_pend_reg  <= (req_pend_reg & ~({issue_half, !issue_half} & {2{rpl_issue}})) |
-                                         {fill_hi || (resp_retry && own2_half_reg),
-                                          fill_lo || (resp_retry && !own2_half_reg)};
-                        fill_wait_reg <= (fill_wait_reg & ~{fill_hi, fill_lo}) |
-                                         {resp_miss && own2_half_reg, resp_miss && !own2_half_reg};
-                        got_reg <= got_next;
-                        if ((got_next & got_need) == got_need) begin
-                            state_reg <= ST_CMP;
-                        end
-                    end
-                    ST_CMP: begin
-                        state_reg <= value_match ? ST_IDLE : ST_LATE;
-                    end
-                    default: begin
-                        if (squash_fire) begin
-                            state_reg <= ST_IDLE;
-                        end
-                    end
-                endcase
             end
         end
     end
 
-    // ------------------------------------------------------------------------
-    // Datapath registers
-    // ------------------------------------------------------------------------
+    // ========================================================================
+    // Pipeline data
+    // ========================================================================
+    wire [WIN_BITS-1:0] merged;
+
+    genvar k;
+    generate
+        for (k = 0; k < `NB_WIN_BYTES; k = k + 1) begin : g_merge
+            assign merged[k*8+:8] = s2_sb_mask_reg[k] ? s2_sb_data_reg[k*8+:8] : m_rp_resp_data[k*8+:8];
+        end
+    endgenerate
+
     always @(posedge clk) begin
-        if (start) begin
-            rpl_tag_reg         <= det_tag;
-            rpl_pa_reg          <= det_pa;
-            rpl_line_hi_reg     <= det_pa_hi;
-            rpl_split_reg       <= win_split[0];
-            rpl_size_reg        <= det_size;
-            rpl_signed_reg      <= det_signed;
-            rpl_sq_pos_reg      <= det_sq_pos;
-            rpl_ssit_reg        <= det_ssit;
-            rpl_unres_ssit_reg  <= det_unres_ssit;
-            rpl_unres_reg       <= win_unres[0];
-            rpl_epoch_cause_reg <= epoch_cause;
+        // request stage
+        if (rq_free && r0_load) begin
+            rq_read_reg <= r0_read;
+            rq_last_reg <= !r0_first_line;
+            rq_addr_reg <= r0_first_line ? det_pa : (win_split[0] ? {det_pa_hi, 6'b000000} : det_pa);
+            rq_idx_reg  <= rpl_ptr[LQ_IDX_W-1:0];
+            rq_info_reg <= r0_info;
+            rq_chg_reg  <= r0_chg;
+        end else begin
+            rq_chg_reg <= chg_update(rq_chg_reg, rq_info_reg);
+        end
+        if (r0_first_line) begin
+            lo_older_reg <= r0_chg[C_OLDER];
         end
 
-        if (prem_load_reg) begin
-            prem_reg <= val_rd_data;
+        // store buffer bytes and premature value
+        s1_read_reg    <= rq_read_reg;
+        s1_last_reg    <= rq_last_reg;
+        s1_info_reg    <= rq_info_reg;
+        s1_chg_reg     <= chg_update(rq_chg_reg, rq_info_reg);
+
+        s2_read_reg    <= s1_read_reg;
+        s2_last_reg    <= s1_last_reg;
+        s2_info_reg    <= s1_info_reg;
+        s2_chg_reg     <= chg_update(s1_chg_reg, s1_info_reg);
+        s2_sb_data_reg <= sbr_data;
+        s2_sb_mask_reg <= sbr_mask;
+        s2_prem_reg    <= val_rd_data;
+
+        // L1D response
+        if (s2_valid_reg && !s2_last_reg) begin
+            lo_hit_reg    <= s2_hit;
+            lo_miss_reg   <= s2_miss;
+            lo_mshr_reg   <= m_rp_resp_mshr;
+            lo_filled_reg <= 1'b0;
+        end else if (fill_now_lo) begin
+            lo_filled_reg <= 1'b1;
+        end
+        if (s2_hit && (!s2_last_reg || !s2_info_reg[F_SPLIT])) begin
+            data_lo_reg <= merged;
+        end
+        if (s2_hit && s2_last_reg && s2_info_reg[F_SPLIT]) begin
+            data_hi_reg <= merged[HALF_BITS-1:0];
         end
 
-        own1_half_reg <= issue_half;
-        own2_half_reg <= own1_half_reg;
+        s3_read_reg <= s2_read_reg;
+        s3_info_reg <= s2_info_reg;
+        s3_chg_reg  <= chg_update(s2_chg_reg, s2_info_reg);
+        s3_hit_reg  <= s2_hit;
+        s3_miss_reg <= s2_miss;
+        s3_mshr_reg <= m_rp_resp_mshr;
+        s3_prem_reg <= s2_prem_reg;
 
-        if (own1_mine_reg && !own1_half_reg) begin
-            sb_lo_data_reg <= sbr_data;
-            sb_lo_mask_reg <= sbr_mask;
-        end
-        if (own1_mine_reg && own1_half_reg) begin
-            sb_hi_data_reg <= sbr_data[HALF_BITS-1:0];
-            sb_hi_mask_reg <= sbr_mask[7:0];
-        end
-
-        if (resp_miss && !own2_half_reg) begin
-            mshr_lo_reg <= m_rp_resp_mshr;
-        end
-        if (resp_miss && own2_half_reg) begin
-            mshr_hi_reg <= m_rp_resp_mshr;
+        // fill wait
+        if (s3_stop) begin
+            hold_tag_reg   <= s3_info_reg[F_TAG+:TAG_W];
+            hold_mshr0_reg <= s3_split ? lo_mshr_reg : s3_mshr_reg;
+            hold_mshr1_reg <= s3_mshr_reg;
         end
 
-        if (resp_hit && !own2_half_reg) begin
-            data_lo_reg <= merged_lo;
-        end
-        if (resp_hit && own2_half_reg) begin
-            data_hi_reg <= merged_hi;
-        end
-
-        if (state_reg == ST_CMP) begin
-            late_data_reg <= replay_value;
+        // mismatch result
+        if (s3_mismatch) begin
+            late_tag_reg        <= s3_info_reg[F_TAG+:TAG_W];
+            late_data_reg       <= replay_value;
+            late_unres_reg      <= s3_unres;
+            late_epoch_reg      <= epoch_cause;
+            late_ssit_reg       <= s3_info_reg[F_SSIT+:SSIT_W];
+            late_unres_ssit_reg <= s3_info_reg[F_UNRES_SSIT+:SSIT_W];
         end
     end
 
     // ========================================================================
     // Outputs
     // ========================================================================
-    // premature value, read as the replay starts
-    assign val_rd_en  = start;
-    assign val_rd_idx = chk_ptr[LQ_IDX_W-1:0];
+    assign rpl_issue           = live && rq_go && rq_read_reg;
+
+    // premature value, read as the load's last request leaves
+    assign val_rd_en           = rpl_issue && rq_last_reg;
+    assign val_rd_idx          = rq_idx_reg;
 
     // store buffer merge search
-    assign sbr_valid = rpl_issue;
-    assign sbr_line  = issue_addr[`NB_PA_W-1:`NB_LINE_OFF_W];
-    assign sbr_dw    = issue_addr[5:3];
+    assign sbr_valid           = rpl_issue;
+    assign sbr_line            = rq_addr_reg[`NB_PA_W-1:`NB_LINE_OFF_W];
+    assign sbr_dw              = rq_addr_reg[5:3];
 
     // replay port, head-op reads first
     assign hop_rd_ready        = live && hop_ready_reg;
     assign m_rp_req_valid      = hop_take || rpl_issue;
-    assign m_rp_req_addr       = hop_rd_valid ? hop_rd_addr : issue_addr;
+    assign m_rp_req_addr       = hop_rd_valid ? hop_rd_addr : rq_addr_reg;
     assign m_rp_req_kind       = hop_rd_valid ? hop_rd_kind : `NB_RKIND_REPLAY;
     assign m_rp_req_mshr_valid = hop_rd_valid && hop_rd_mshr_valid;
     assign m_rp_req_mshr       = hop_rd_valid ? hop_rd_mshr : {`NB_MSHR_W{1'b0}};
 
-    assign hop_resp_valid = live && own2_hop_reg && m_rp_resp_valid;
-    assign hop_resp_code  = m_rp_resp_code;
-    assign hop_resp_mshr  = m_rp_resp_mshr;
-    assign hop_resp_data  = m_rp_resp_data;
+    assign hop_resp_valid      = live && own2_hop_reg && m_rp_resp_valid;
+    assign hop_resp_code       = m_rp_resp_code;
+    assign hop_resp_mshr       = m_rp_resp_mshr;
+    assign hop_resp_data       = m_rp_resp_data;
 
     // late result, head-op results first
-    assign m_late_valid   = live && (hop_late_valid || (state_reg == ST_LATE));
-    assign m_late_tag     = hop_late_valid ? hop_late_tag : rpl_tag_reg;
-    assign m_late_data    = hop_late_valid ? hop_late_data : late_data_reg;
-    assign m_squash_valid = squash_fire;
-    assign m_squash_tag   = rpl_tag_reg;
+    assign m_late_valid        = live && (hop_late_valid || late_live);
+    assign m_late_tag          = hop_late_valid ? hop_late_tag : late_tag_reg;
+    assign m_late_data         = hop_late_valid ? hop_late_data : late_data_reg;
+    assign m_squash_valid      = squash_fire;
+    assign m_squash_tag        = late_tag_reg;
 
     // training and counters
-    assign train_valid      = squash_fire && rpl_unres_reg;
-    assign train_load_ssit  = rpl_ssit_reg;
-    assign train_store_ssit = rpl_unres_ssit_reg;
+    assign train_valid         = squash_fire && late_unres_reg;
+    assign train_load_ssit     = late_ssit_reg;
+    assign train_store_ssit    = late_unres_ssit_reg;
 
-    assign cnt_replay       = rpl_issue && first_req_reg;
-    assign cnt_squash_unres = squash_fire && rpl_unres_reg && !rpl_epoch_cause_reg;
-    assign cnt_squash_epoch = squash_fire && !rpl_unres_reg && rpl_epoch_cause_reg;
-    assign cnt_squash_both  = squash_fire && rpl_unres_reg && rpl_epoch_cause_reg;
-    assign cnt_squash_other = squash_fire && !rpl_unres_reg && !rpl_epoch_cause_reg;
+    assign cnt_replay          = s3_live && s3_need && s3_data;
+    assign cnt_squash_unres    = squash_fire && late_unres_reg && !late_epoch_reg;
+    assign cnt_squash_epoch    = squash_fire && !late_unres_reg && late_epoch_reg;
+    assign cnt_squash_both     = squash_fire && late_unres_reg && late_epoch_reg;
+    assign cnt_squash_other    = squash_fire && !late_unres_reg && !late_epoch_reg;
 
 endmodule

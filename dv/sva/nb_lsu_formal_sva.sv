@@ -307,81 +307,119 @@ module nb_lsu_replay_rule_sva #(
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     parameter SQ_PTR_W = 7,
-    parameter BOUND    = 7
+    parameter BOUND    = 10
 ) (
-    input logic                clk,
-    input logic                rst,
-    input logic [         1:0] filter,
-    input logic                inv_valid,
-    input logic [        41:0] inv_line,
-    input logic                fill_valid,
-    input logic [         1:0] wr_valid,
+    input logic                  clk,
+    input logic                  rst,
+    input logic [           1:0] filter,
+    input logic                  inv_valid,
+    input logic [          41:0] inv_line,
+    input logic                  fill_valid,
+    input logic [           1:0] wr_valid,
     input logic [2*LQ_IDX_W-1:0] wr_idx,
-    input logic [         1:0] wr_split,
-    input logic [         7:0] wr_bucket0,
-    input logic [         7:0] wr_bucket1,
-    input logic [LQ_PTR_W-1:0] chk_ptr,
-    input logic [LQ_PTR_W-1:0] tail_ptr,
-    input logic [         2:0] pass_count,
-    input logic [         3:0] win_valid,
-    input logic [         3:0] win_done,
-    input logic [         3:0] win_nocheck,
-    input logic [         3:0] win_reord,
-    input logic [         3:0] win_unres,
-    input logic [         3:0] win_split,
-    input logic [SQ_PTR_W-1:0] sq_head_ptr,
-    input logic [SQ_PTR_W-1:0] det_sq_pos,
-    input logic [LQ_DEPTH-1:0] remove,
-    input logic                req_valid,
-    input logic [        47:0] req_addr,
-    input logic [        41:0] pa_hi_line,
-    input logic                resp_valid,
-    input logic [         1:0] resp_code,
-    input logic                hop_rd_valid,
-    input logic                hop_late_valid,
-    input logic                flush_valid,
-    input logic                squash_valid
+    input logic [           1:0] wr_split,
+    input logic [           7:0] wr_bucket0,
+    input logic [           7:0] wr_bucket1,
+    input logic [  LQ_PTR_W-1:0] head_ptr,
+    input logic [  LQ_PTR_W-1:0] tail_ptr,
+    input logic [  LQ_PTR_W-1:0] rpl_ptr,
+    input logic [  LQ_PTR_W-1:0] chk_ptr,
+    input logic [           2:0] pass_count,
+    input logic [           3:0] win_valid,
+    input logic [           3:0] win_done,
+    input logic [           3:0] win_nocheck,
+    input logic [           3:0] win_reord,
+    input logic [           3:0] win_unres,
+    input logic [SQ_PTR_W-1:0]   sq_head_ptr,
+    input logic [SQ_PTR_W-1:0]   det_sq_pos,
+    input logic [  LQ_DEPTH-1:0] remove,
+    input logic                  rpl_issue,
+    input logic [  LQ_IDX_W-1:0] req_idx,
+    input logic [          47:0] req_addr,
+    input logic                  resp_valid,
+    input logic [           1:0] resp_code,
+    input logic                  hop_rd_valid,
+    input logic                  hop_late_valid,
+    input logic                  flush_valid,
+    input logic                  squash_valid
 );
 
+    // Entry flags as the window showed them once the entry had executed
+    logic [LQ_DEPTH-1:0] seen_nocheck;
+    logic [LQ_DEPTH-1:0] seen_reord;
+    logic [LQ_DEPTH-1:0] seen_unres;
+
+    // Events and reads since each entry was last written by a pipe
     logic [LQ_DEPTH-1:0] snoop_seen;
     logic [LQ_DEPTH-1:0] fill_seen;
     logic [LQ_DEPTH-1:0] rpl_seen;
     logic [LQ_DEPTH-1:0] got_lo;
     logic [LQ_DEPTH-1:0] got_hi;
+    logic [LQ_DEPTH-1:0] missed;
     logic [LQ_DEPTH-1:0] split;
-    logic [         3:0] bucket0 [0:LQ_DEPTH-1];
-    logic [         3:0] bucket1 [0:LQ_DEPTH-1];
+    logic [         3:0] bucket0     [0:LQ_DEPTH-1];
+    logic [         3:0] bucket1     [0:LQ_DEPTH-1];
+    logic [SQ_PTR_W-1:0] seen_sq_pos [0:LQ_DEPTH-1];
 
-    logic                own_req;
-    logic [         1:0] req_own_pipe;
+    logic [         1:0] req_pipe;
     logic [         1:0] req_half_pipe;
+    logic [         1:0] req_void_pipe;
     logic [LQ_IDX_W-1:0] req_idx_pipe [0:1];
+    logic [LQ_DEPTH-1:0] younger;
+    logic [LQ_DEPTH-1:0] older;
     logic [         3:0] inv_bucket;
     logic [        11:0] inv_page_off;
 
-    assign own_req      = req_valid && !hop_rd_valid;
+    function automatic int depth_of(int idx);
+        return (idx - int'(head_ptr[LQ_IDX_W-1:0]) + LQ_DEPTH) % LQ_DEPTH;
+    endfunction
+
     assign inv_page_off = {inv_line[5:0], 6'b000000};
     assign inv_bucket   = `NB_BUCKET_OF(inv_page_off);
+
+    // Entries younger and older than the one being read
+    always_comb begin
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+            younger[i] = rpl_issue && (depth_of(i) > depth_of(int'(req_idx)));
+            older[i]   = rpl_issue && (depth_of(i) < depth_of(int'(req_idx)));
+        end
+    end
 
     // request routing to the response two cycles later
     always_ff @(posedge clk) begin
         if (rst) begin
-            req_own_pipe <= '0;
+            req_pipe <= '0;
         end else begin
-            req_own_pipe <= {req_own_pipe[0], own_req};
+            req_pipe <= {req_pipe[0], rpl_issue};
         end
-        req_half_pipe   <= {req_half_pipe[0], win_split[0] && (req_addr[47:6] == pa_hi_line)};
-        req_idx_pipe[0] <= chk_ptr[LQ_IDX_W-1:0];
+        req_half_pipe   <= {req_half_pipe[0], split[req_idx] && (req_addr[5:0] == 6'd0)};
+        req_void_pipe   <= {younger[req_idx_pipe[0]], 1'b0};
+        req_idx_pipe[0] <= req_idx;
         req_idx_pipe[1] <= req_idx_pipe[0];
     end
 
-    // events since each entry was last written by a pipe
+    always_ff @(posedge clk) begin
+        for (int k = 0; k < 4; k++) begin
+            int unsigned e;
+            e = (rpl_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
+            if (win_valid[k] && win_done[k]) begin
+                seen_nocheck[e] <= win_nocheck[k];
+                seen_reord[e]   <= win_reord[k];
+                seen_unres[e]   <= win_unres[k];
+            end
+        end
+        if (win_valid[0] && win_done[0]) begin
+            seen_sq_pos[rpl_ptr[LQ_IDX_W-1:0]] <= det_sq_pos;
+        end
+    end
+
     always_ff @(posedge clk) begin
         for (int i = 0; i < LQ_DEPTH; i++) begin
             logic written;
             logic snoop_now;
             logic credit;
             written   = 1'b0;
+            snoop_now = 1'b0;
             for (int p = 0; p < 2; p++) begin
                 if (wr_valid[p] && (wr_idx[p*LQ_IDX_W+:LQ_IDX_W] == i)) begin
                     written    = 1'b1;
@@ -392,12 +430,13 @@ module nb_lsu_replay_rule_sva #(
                                                (wr_split[p] && (inv_bucket == wr_bucket1[p*4+:4])));
                 end
             end
-            credit = req_own_pipe[1] && resp_valid && (resp_code == `NB_RESP_HIT) &&
-                     (req_idx_pipe[1] == i);
+            credit = req_pipe[1] && !req_void_pipe[1] && !younger[i] && resp_valid &&
+                     (resp_code == `NB_RESP_HIT) && (req_idx_pipe[1] == i);
             if (written) begin
+                missed[i]     <= 1'b0;
                 snoop_seen[i] <= snoop_now;
                 fill_seen[i]  <= fill_valid;
-                rpl_seen[i]   <= own_req;
+                rpl_seen[i]   <= younger[i];
                 got_lo[i]     <= 1'b0;
                 got_hi[i]     <= 1'b0;
             end else begin
@@ -405,9 +444,16 @@ module nb_lsu_replay_rule_sva #(
                                  (inv_valid && ((inv_bucket == bucket0[i]) ||
                                                 (split[i] && (inv_bucket == bucket1[i]))));
                 fill_seen[i]  <= fill_seen[i] || fill_valid;
-                rpl_seen[i]   <= rpl_seen[i] || own_req;
-                got_lo[i]     <= got_lo[i] || (credit && !req_half_pipe[1]);
-                got_hi[i]     <= got_hi[i] || (credit && req_half_pipe[1]);
+                rpl_seen[i]   <= rpl_seen[i] || younger[i];
+                missed[i]     <= missed[i] || (req_pipe[1] && resp_valid && (resp_code != `NB_RESP_HIT) &&
+                                               (req_idx_pipe[1] == i));
+                if (younger[i]) begin
+                    got_lo[i] <= 1'b0;
+                    got_hi[i] <= 1'b0;
+                end else if (credit) begin
+                    got_lo[i] <= got_lo[i] || !req_half_pipe[1];
+                    got_hi[i] <= got_hi[i] || req_half_pipe[1];
+                end
             end
         end
     end
@@ -423,9 +469,13 @@ module nb_lsu_replay_rule_sva #(
             e       = (chk_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
             changed = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[e] :
                       (filter == `NB_FILTER_NUS_NRM) ? fill_seen[e] : 1'b1;
-            need    = !win_nocheck[k] && (win_reord[k] || rpl_seen[e]) && (win_unres[k] || changed);
-            if ((k < pass_count) && win_valid[k] && !remove[e] && need &&
-                !(got_lo[e] && (!win_split[k] || got_hi[e]))) begin
+            // the window shows the checked entries themselves while nothing is in flight
+            if (rpl_ptr == chk_ptr) begin
+                need = !win_nocheck[k] && (win_reord[k] || rpl_seen[e]) && (win_unres[k] || changed);
+            end else begin
+                need = !seen_nocheck[e] && (seen_reord[e] || rpl_seen[e]) && (seen_unres[e] || changed);
+            end
+            if ((k < pass_count) && !remove[e] && need && !(got_lo[e] && (!split[e] || got_hi[e]))) begin
                 pass_ok = 1'b0;
             end
         end
@@ -435,7 +485,9 @@ module nb_lsu_replay_rule_sva #(
     assert property (@(posedge clk) disable iff (rst) pass_ok);
 
     // Progress is counted only while the L1D answers hit, no head op uses
-    // the replay port and every squash is followed at once by its flush.
+    // the replay port and every squash is followed at once by its flush. A
+    // read can miss before its load reaches the check pointer, so a miss is
+    // kept with the load.
     logic [LQ_PTR_W-1:0] chk_last;
     logic                squash_last;
     logic                head_ready;
@@ -443,9 +495,13 @@ module nb_lsu_replay_rule_sva #(
     logic                rule_broken;
     int unsigned         wait_count;
 
-    assign head_ready  = win_valid[0] && win_done[0] && (sq_head_ptr == det_sq_pos);
+    // An entry behind the read pointer was seen executed there
+    assign head_ready  = (chk_ptr != tail_ptr) &&
+                         ((rpl_ptr == chk_ptr) ? (win_valid[0] && win_done[0] && (sq_head_ptr == det_sq_pos)) :
+                                                 (sq_head_ptr == seen_sq_pos[chk_ptr[LQ_IDX_W-1:0]]));
     assign rule_broken = hop_rd_valid || hop_late_valid ||
-                         (req_own_pipe[1] && resp_valid && (resp_code != `NB_RESP_HIT)) ||
+                         (req_pipe[1] && resp_valid && (resp_code != `NB_RESP_HIT)) ||
+                         missed[chk_ptr[LQ_IDX_W-1:0]] ||
                          (flush_valid != squash_last);
 
     always_ff @(posedge clk) begin
@@ -488,21 +544,22 @@ bind nb_lsu nb_lsu_replay_rule_sva #(
     .wr_split      (wr_split),
     .wr_bucket0    (wr_bucket0),
     .wr_bucket1    (wr_bucket1),
-    .chk_ptr       (u_replay.chk_ptr),
+    .head_ptr      (lq_head_ptr),
     .tail_ptr      (lq_tail_ptr),
+    .rpl_ptr       (u_replay.rpl_ptr),
+    .chk_ptr       (u_replay.chk_ptr),
     .pass_count    (u_replay.pass_count),
     .win_valid     (u_replay.win_valid),
     .win_done      (u_replay.win_done),
     .win_nocheck   (u_replay.win_nocheck),
     .win_reord     (u_replay.win_reord),
     .win_unres     (u_replay.win_unres),
-    .win_split     (u_replay.win_split),
     .sq_head_ptr   (sq_head_ptr),
     .det_sq_pos    (u_replay.det_sq_pos),
     .remove        (u_load_queue.remove),
-    .req_valid     (u_replay.m_rp_req_valid),
+    .rpl_issue     (u_replay.rpl_issue),
+    .req_idx       (u_replay.rq_idx_reg),
     .req_addr      (u_replay.m_rp_req_addr),
-    .pa_hi_line    (u_replay.det_pa_hi),
     .resp_valid    (u_replay.m_rp_resp_valid),
     .resp_code     (u_replay.m_rp_resp_code),
     .hop_rd_valid  (u_replay.hop_rd_valid),

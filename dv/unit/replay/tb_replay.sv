@@ -42,7 +42,10 @@ module tb_replay;
     logic [       7:0] head_tag;
     logic              flush_valid;
     logic [       7:0] flush_tag;
+    logic [       2:0] commit_n;
+    wire  [   LPW-1:0] rpl_ptr;
     wire  [   LPW-1:0] chk_ptr;
+    wire  [       2:0] ready_n;
     logic [       3:0] win_valid;
     logic [       3:0] win_done;
     logic [       3:0] win_nocheck;
@@ -110,6 +113,9 @@ module tb_replay;
 
     always #5 clk = ~clk;
 
+    // The check pointer is internal, so it is observed by name
+    assign chk_ptr = dut.chk_ptr;
+
     nb_lsu_replay #(
         .LQ_DEPTH(LQD),
         .SQ_DEPTH(SQD),
@@ -133,9 +139,11 @@ module tb_replay;
         .lq_tail_ptr        (lq_tail_ptr),
         .sq_head_ptr        (sq_head_ptr),
         .head_tag           (head_tag),
+        .commit_n           (commit_n),
         .flush_valid        (flush_valid),
         .flush_tag          (flush_tag),
-        .chk_ptr            (chk_ptr),
+        .rpl_ptr            (rpl_ptr),
+        .ready_n            (ready_n),
         .win_valid          (win_valid),
         .win_done           (win_done),
         .win_nocheck        (win_nocheck),
@@ -205,30 +213,30 @@ module tb_replay;
     // ========================================================================
     // Load queue model
     // ========================================================================
-    bit             e_valid      [      LQD];
-    bit             e_done       [      LQD];
-    bit             e_stamped    [      LQD];
-    bit             e_nocheck    [      LQD];
-    bit             e_reord      [      LQD];
-    bit             e_unres      [      LQD];
-    bit             e_wrapped    [      LQD];
-    bit             e_split      [      LQD];
-    bit             e_signed     [      LQD];
-    logic [    1:0] e_size       [      LQD];
-    logic [ EW-1:0] e_snoop0     [      LQD];
-    logic [ EW-1:0] e_snoop1     [      LQD];
-    logic [    3:0] e_bucket0    [      LQD];
-    logic [    3:0] e_bucket1    [      LQD];
-    logic [ EW-1:0] e_fill       [      LQD];
-    logic [ EW-1:0] e_rpl        [      LQD];
-    logic [    7:0] e_tag        [      LQD];
-    logic [   47:0] e_pa         [      LQD];
-    logic [   41:0] e_pa_hi      [      LQD];
-    logic [SPW-1:0] e_sq_pos     [      LQD];
-    logic [   10:0] e_ssit       [      LQD];
-    logic [   10:0] e_unres_ssit [      LQD];
-    logic [   63:0] e_value      [      LQD];
-    int             e_id         [      LQD];
+    bit             e_valid            [      LQD];
+    bit             e_done             [      LQD];
+    bit             e_stamped          [      LQD];
+    bit             e_nocheck          [      LQD];
+    bit             e_reord            [      LQD];
+    bit             e_unres            [      LQD];
+    bit             e_wrapped          [      LQD];
+    bit             e_split            [      LQD];
+    bit             e_signed           [      LQD];
+    logic [    1:0] e_size             [      LQD];
+    logic [ EW-1:0] e_snoop0           [      LQD];
+    logic [ EW-1:0] e_snoop1           [      LQD];
+    logic [    3:0] e_bucket0          [      LQD];
+    logic [    3:0] e_bucket1          [      LQD];
+    logic [ EW-1:0] e_fill             [      LQD];
+    logic [ EW-1:0] e_rpl              [      LQD];
+    logic [    7:0] e_tag              [      LQD];
+    logic [   47:0] e_pa               [      LQD];
+    logic [   41:0] e_pa_hi            [      LQD];
+    logic [SPW-1:0] e_sq_pos           [      LQD];
+    logic [   10:0] e_ssit             [      LQD];
+    logic [   10:0] e_unres_ssit       [      LQD];
+    logic [   63:0] e_value            [      LQD];
+    int             e_id               [      LQD];
 
     int             head_flat;
     int             tail_flat;
@@ -238,25 +246,36 @@ module tb_replay;
     int             next_id;
 
     // Epoch model
-    logic [ EW-1:0] m_snoop      [      NBK];
+    logic [ EW-1:0] m_snoop            [      NBK];
     logic [ EW-1:0] m_fill;
     logic [ EW-1:0] m_rpl;
 
     // Memory and committed store buffer model
-    logic [    7:0] mem          [MEM_BYTES];
-    logic [    7:0] sb_byte      [MEM_BYTES];
-    bit             sb_has       [MEM_BYTES];
+    logic [    7:0] mem                [MEM_BYTES];
+    logic [    7:0] sb_byte            [MEM_BYTES];
+    bit             sb_has             [MEM_BYTES];
 
     // Per load scoreboard, by allocation id
-    bit             replayed     [int];
-    bit             need_seen    [int];
-    bit   [    1:0] got_half     [int];
-    logic [   63:0] exp_raw      [int];
-    int             arrival      [int];
-    int             squash_cyc   [int];
-    bit             passed       [int];
-    bit             removed      [int];
-    bit             hop_late_at  [int];
+    bit             replayed           [int];
+    bit             need_seen          [int];
+    bit   [    1:0] got_half           [int];
+    logic [   63:0] exp_raw            [int];
+    int             arrival            [int];
+    int             squash_cyc         [int];
+    bit             passed             [int];
+    bit             removed            [int];
+    bit             hop_late_at        [int];
+
+    // Events since each load executed, by allocation id
+    bit             ev_snoop           [int];
+    bit             ev_fill            [int];
+    bit             ev_older           [int];
+
+    // Throughput of the replay port
+    int             n_req_cycles;
+    int             last_filter_change;
+    int             reads_of           [int];
+    int             miss_id;
 
     int             cyc;
     int             errors;
@@ -340,7 +359,24 @@ module tb_replay;
         return raw;
     endfunction
 
-    // Replay need from the filter table
+    // Replay need from the filter table, on the events seen since the load
+    // executed. The design may replay more (stamps that wrapped, reads that
+    // were sent again), never less.
+    function automatic bit model_need_strict(int i);
+        int id = e_id[i];
+        bit reordered = e_reord[i] || (ev_older.exists(id) && ev_older[id]);
+        bit snooped = ev_snoop.exists(id) && ev_snoop[id];
+        bit filled = ev_fill.exists(id) && ev_fill[id];
+        if (e_nocheck[i]) return 1'b0;
+        case (filter)
+            `NB_FILTER_ALL:      return 1'b1;
+            `NB_FILTER_NO_REORD: return reordered || e_unres[i];
+            `NB_FILTER_NUS_NRM:  return e_unres[i] || (reordered && filled);
+            default:             return e_unres[i] || (reordered && snooped);
+        endcase
+    endfunction
+
+    // Replay need from the stamps, as the read pointer sees it
     function automatic bit model_need(int i);
         bit rpl_changed = e_wrapped[i] || (e_rpl[i] != m_rpl);
         bit reordered = e_reord[i] || rpl_changed;
@@ -356,10 +392,10 @@ module tb_replay;
     endfunction
 
     // ========================================================================
-    // Window and detail at the check pointer
+    // Window and detail at the read pointer
     // ========================================================================
     always_comb begin
-        automatic int base = lq_flat(chk_ptr);
+        automatic int base = lq_flat(rpl_ptr);
         automatic int i0 = idx_of(base);
         for (int w = 0; w < 4; w++) begin
             automatic int i = idx_of(base + w);
@@ -398,12 +434,15 @@ module tb_replay;
     // Entry creation
     // ========================================================================
     task automatic stamp(int i);
-        e_snoop0[i]  = m_snoop[e_bucket0[i]];
-        e_snoop1[i]  = m_snoop[e_bucket1[i]];
-        e_fill[i]    = m_fill;
-        e_rpl[i]     = m_rpl;
-        e_wrapped[i] = 1'b0;
-        e_stamped[i] = 1'b1;
+        ev_snoop[e_id[i]] = 1'b0;
+        ev_fill[e_id[i]]  = 1'b0;
+        ev_older[e_id[i]] = 1'b0;
+        e_snoop0[i]       = m_snoop[e_bucket0[i]];
+        e_snoop1[i]       = m_snoop[e_bucket1[i]];
+        e_fill[i]         = m_fill;
+        e_rpl[i]          = m_rpl;
+        e_wrapped[i]      = 1'b0;
+        e_stamped[i]      = 1'b1;
     endtask
 
     task automatic set_done(int i, bit corrupt);
@@ -414,8 +453,7 @@ module tb_replay;
         e_done[i]  = 1'b1;
     endtask
 
-    task automatic alloc(int size, bit split, bit nocheck, bit reord, bit unres, int stores,
-                         output int i);
+    task automatic alloc(int size, bit split, bit nocheck, bit reord, bit unres, int stores, output int i);
         int n = 1 << size;
         int line = $urandom_range(LOAD_LINES - 2);
         int off;
@@ -444,8 +482,7 @@ module tb_replay;
         e_id[i]         = next_id;
         next_id++;
         tail_flat = (tail_flat + 1) % (2 * LQD);
-        for (int s = 0; s < stores && sq_count() < SQD; s++)
-            sq_tail_flat = (sq_tail_flat + 1) % (2 * SQD);
+        for (int s = 0; s < stores && sq_count() < SQD; s++) sq_tail_flat = (sq_tail_flat + 1) % (2 * SQD);
     endtask
 
     // ========================================================================
@@ -460,6 +497,8 @@ module tb_replay;
         logic [1:0]   code;
         logic [3:0]   mshr;
         logic [127:0] data;
+        logic [63:0]  exp;
+        bit           void_;
     } resp_t;
 
     resp_t         resp_pipe        [4];
@@ -481,6 +520,11 @@ module tb_replay;
     bit            prev_need        [4];
     bit            prev_ok          [4];
     bit            prev_nocheck     [4];
+    bit            prev_split       [4];
+    bit    [  1:0] prev_got         [4];
+    int            prev_arrival     [4];
+    logic  [ 63:0] prev_prem        [4];
+    logic  [ 63:0] prev_val         [4];
 
     // squash handling by the ROB model
     bit            tb_wait;
@@ -518,12 +562,15 @@ module tb_replay;
     task automatic check_cycle();
         int chk_flat = lq_flat(chk_ptr);
         int ci = idx_of(chk_flat);
+        int rd_flat = lq_flat(rpl_ptr);
         bit mine_req = m_rp_req_valid && !hop_rd_valid;
         int depth_chk = (chk_flat - head_flat + 2 * LQD) % (2 * LQD);
+        int depth_rd = (rd_flat - head_flat + 2 * LQD) % (2 * LQD);
         bit wrap_exp[NBK];
         bit fill_wrap_exp;
         bit rpl_wrap_exp;
         int inv_bucket;
+        int ready_exp;
 
         samp_mine_req   = mine_req;
         samp_val_rd_en  = val_rd_en;
@@ -544,8 +591,11 @@ module tb_replay;
         if (rpl_wrap !== rpl_wrap_exp) fail("replay wrap");
         if (any_wrap !== ((|snoop_wrap) || fill_wrap_exp || rpl_wrap_exp)) fail("any wrap");
 
-        // pointer inside the queue
-        if (depth_chk > lq_count()) fail("check pointer outside the queue");
+        // pointers inside the queue, and the commit-ready count
+        if (depth_chk > depth_rd || depth_rd > lq_count()) fail("pointers out of order");
+        ready_exp = (depth_chk > int'(commit_n)) ? depth_chk - int'(commit_n) : 0;
+        if (ready_exp > 4) ready_exp = 4;
+        if (int'(ready_n) != ready_exp) fail($sformatf("ready count %0d, expected %0d", ready_n, ready_exp));
 
         // replay port
         if (hop_rd_valid) begin
@@ -558,44 +608,68 @@ module tb_replay;
         end
         if (sbr_valid !== mine_req) fail("merge search without own request");
         if (mine_req) begin
-            int id = e_id[ci];
+            int ri = int'(dut.rq_idx_reg);
+            int id = e_id[ri];
+            int rdepth = (ri - idx_of(head_flat) + LQD) % LQD;
             bit hi;
-            if (m_rp_req_kind !== `NB_RKIND_REPLAY || m_rp_req_mshr_valid)
-                fail("replay request kind");
-            if (!e_valid[ci] || !e_done[ci] || e_nocheck[ci]) fail("replay of an entry not ready");
-            if (sq_head_flat != lq_sq_flat(e_sq_pos[ci])) fail("replay before older stores left");
+            n_req_cycles++;
+            if (m_rp_req_kind !== `NB_RKIND_REPLAY || m_rp_req_mshr_valid) fail("replay request kind");
+            if (!e_valid[ri] || !e_done[ri] || e_nocheck[ri] || rdepth >= lq_count())
+                fail("replay of an entry not ready");
+            if (rdepth < depth_chk) fail("replay of a load already checked");
+            for (int k = 0; k < rdepth; k++)
+            if (!e_done[idx_of(head_flat+k)]) fail("replay read past an entry not executed");
+            if (sq_head_flat != lq_sq_flat(e_sq_pos[ri])) fail("replay before older stores left");
             if (tb_wait) fail("replay while waiting for the squash flush");
-            if (!replayed.exists(id) && !need_seen.exists(id))
+            // a split load's second read follows its first; a filter write
+            // may have changed the decision since the read was chosen
+            if (!replayed.exists(id) && !model_need(ri) && cyc - last_filter_change > 2)
                 fail("replay of a load that needs none");
-            hi = (m_rp_req_addr == {e_pa_hi[ci], 6'b0}) && e_split[ci] &&
-                 !(m_rp_req_addr == e_pa[ci]);
-            if (!hi && m_rp_req_addr !== e_pa[ci]) fail("replay address");
-            if (sbr_line !== m_rp_req_addr[47:6] || sbr_dw !== m_rp_req_addr[5:3])
-                fail("merge search line");
-            if (cnt_replay !== !replayed.exists(id)) fail("replay count pulse");
+            hi = e_split[ri] && (m_rp_req_addr == {e_pa_hi[ri], 6'b0});
+            if (!hi && m_rp_req_addr !== e_pa[ri]) fail("replay address");
+            if (sbr_line !== m_rp_req_addr[47:6] || sbr_dw !== m_rp_req_addr[5:3]) fail("merge search line");
             if (!replayed.exists(id)) n_replays++;
+            reads_of[id] = reads_of.exists(id) ? reads_of[id] + 1 : 1;
             replayed[id] = 1'b1;
+
+            // Reads of younger loads sent earlier are now out of order
+            for (int k = rdepth + 1; k < lq_count(); k++) begin
+                int j = idx_of(head_flat + k);
+                if (e_valid[j]) begin
+                    if (got_half.exists(e_id[j])) got_half.delete(e_id[j]);
+                    if (e_stamped[j]) ev_older[e_id[j]] = 1'b1;
+                end
+            end
+            for (int s = 0; s < 4; s++) begin
+                if (resp_pipe[s].valid && resp_pipe[s].mine) begin
+                    for (int k = rdepth + 1; k < lq_count(); k++)
+                    if (e_id[idx_of(head_flat+k)] == resp_pipe[s].id) resp_pipe[s].void_ = 1'b1;
+                end
+            end
+
             begin
                 resp_t r;
+                logic [63:0] raw = '0;
+                int h;
                 r.valid = 1'b1;
                 r.mine  = 1'b1;
                 r.hop   = 1'b0;
+                r.void_ = 1'b0;
                 r.id    = id;
                 r.half  = hi;
                 r.mshr  = 4'($urandom);
-                if (chance(p_miss)) r.code = `NB_RESP_MISS;
+                if (id == miss_id) begin
+                    r.code  = `NB_RESP_MISS;
+                    miss_id = -1;
+                end else if (chance(p_miss)) r.code = `NB_RESP_MISS;
                 else if (chance(p_retry)) r.code = `NB_RESP_RETRY;
                 else r.code = `NB_RESP_HIT;
                 r.data = l1d_window(m_rp_req_addr);
-                if (r.code == `NB_RESP_HIT) begin
-                    logic [63:0] raw = exp_raw.exists(id) ? exp_raw[id] : '0;
-                    int h;
-                    for (int k = 0; k < (1 << e_size[ci]); k++) begin
-                        int a = byte_addr(ci, k, h);
-                        if (h == int'(hi)) raw[k*8+:8] = seen_byte(a);
-                    end
-                    exp_raw[id] = raw;
+                for (int k = 0; k < (1 << e_size[ri]); k++) begin
+                    int a = byte_addr(ri, k, h);
+                    if (h == int'(hi)) raw[k*8+:8] = seen_byte(a);
                 end
+                r.exp                = raw;
                 resp_pipe[(cyc+2)%4] = r;
             end
             // store buffer bytes as seen in the request cycle
@@ -611,7 +685,6 @@ module tb_replay;
                 end
             end
         end else begin
-            if (cnt_replay) fail("replay count without request");
             sb_next_valid = 1'b0;
         end
         if (hop_rd_valid && m_rp_req_valid) begin
@@ -619,11 +692,13 @@ module tb_replay;
             r.valid              = 1'b1;
             r.mine               = 1'b0;
             r.hop                = 1'b1;
+            r.void_              = 1'b0;
             r.id                 = -1;
             r.half               = 0;
             r.code               = 2'($urandom_range(2));
             r.mshr               = 4'($urandom);
             r.data               = {$urandom, $urandom, $urandom, $urandom};
+            r.exp                = '0;
             resp_pipe[(cyc+2)%4] = r;
             n_hop++;
         end
@@ -638,8 +713,19 @@ module tb_replay;
             end else if (hop_resp_valid) begin
                 fail("head-op response without request");
             end
-            if (r.valid && r.mine && r.code == `NB_RESP_HIT && !removed.exists(r.id)) begin
+            if (r.valid && r.mine && r.code == `NB_RESP_HIT && !r.void_ && !removed.exists(r.id)) begin
                 bit [1:0] g = got_half.exists(r.id) ? got_half[r.id] : 2'b00;
+                logic [63:0] raw = exp_raw.exists(r.id) ? exp_raw[r.id] : '0;
+                int i = -1;
+                int h;
+                for (int k = 0; k < LQD; k++) if (e_valid[k] && e_id[k] == r.id) i = k;
+                if (i >= 0) begin
+                    for (int k = 0; k < (1 << e_size[i]); k++) begin
+                        void'(byte_addr(i, k, h));
+                        if (h == r.half) raw[k*8+:8] = r.exp[k*8+:8];
+                    end
+                end
+                exp_raw[r.id]  = raw;
                 g[r.half]      = 1'b1;
                 got_half[r.id] = g;
                 arrival[r.id]  = cyc;
@@ -660,24 +746,21 @@ module tb_replay;
             n_squash++;
             if (hop_late_valid) fail("squash while the late port is taken");
             if (!m_late_valid || m_late_tag !== m_squash_tag) fail("squash without late result");
-            if (!e_valid[ci] || e_tag[ci] !== m_squash_tag)
+            if (!e_valid[ci] || e_tag[ci] !== m_squash_tag || depth_chk >= lq_count())
                 fail("squash tag is not the checked entry");
             complete = got_half.exists(id) && got_half[id][0] && (!e_split[ci] || got_half[id][1]);
-            if (!replayed.exists(id) || !complete) fail("squash before replay data");
+            if (!complete) fail("squash before replay data");
             exp_val = extend(exp_raw[id], e_size[ci], e_signed[ci]);
             if (exp_val == e_value[ci]) fail("squash on a matching value");
-            if (m_late_data !== exp_val)
-                fail($sformatf("late data %h, expected %h", m_late_data, exp_val));
+            if (m_late_data !== exp_val) fail($sformatf("late data %h, expected %h", m_late_data, exp_val));
             for (int c = arrival[id] + 1; c < cyc; c++) if (hop_late_at[c]) blocked++;
-            if (cyc - arrival[id] > 2 + blocked)
-                fail("squash later than two cycles after the data");
+            if (cyc - arrival[id] > 2 + blocked) fail("squash later than two cycles after the data");
             if (train_valid !== e_unres[ci]) fail("training pulse");
             if (e_unres[ci] && (train_load_ssit !== e_ssit[ci] || train_store_ssit !== e_unres_ssit[ci]))
                 fail("training indexes");
             if ((cnt_squash_unres + cnt_squash_epoch + cnt_squash_both + cnt_squash_other) != 1)
                 fail("squash cause count");
-            if ((cnt_squash_unres || cnt_squash_both) !== e_unres[ci])
-                fail("squash cause unresolved");
+            if ((cnt_squash_unres || cnt_squash_both) !== e_unres[ci]) fail("squash cause unresolved");
             squash_cyc[id] = cyc;
             if (rob_flush_on_squash) begin
                 sq_flush_pending = 1'b1;
@@ -694,38 +777,26 @@ module tb_replay;
                 fail("head-op late result");
         end
 
-        // a mismatch must be squashed in time
-        if (e_valid[ci] && replayed.exists(e_id[ci]) && !squash_cyc.exists(e_id[ci])) begin
-            int id = e_id[ci];
-            if (got_half.exists(id) && got_half[id][0] && (!e_split[ci] || got_half[id][1])) begin
-                logic [63:0] exp_val = extend(exp_raw[id], e_size[ci], e_signed[ci]);
-                int blocked = 0;
-                for (int c = arrival[id] + 1; c <= cyc; c++) if (hop_late_at[c]) blocked++;
-                if (exp_val != e_value[ci] && cyc - arrival[id] >= 2 + blocked && !m_squash_valid)
-                    fail("mismatch not squashed in time");
-            end
-        end
-
         // passes decided in the previous cycle
         begin
             int adv = (chk_flat - prev_chk_flat + 2 * LQD) % (2 * LQD);
             if (adv > 4) begin
                 if (!prev_flush) fail("check pointer moved back without a flush");
             end else begin
-                if (prev_wait && adv != 0 && !prev_flush)
-                    fail("pass while waiting for the squash flush");
+                if (prev_wait && adv != 0 && !prev_flush) fail("pass while waiting for the squash flush");
                 if (prev_squash && adv > 1) fail("younger entry passed with the squash");
                 for (int w = 0; w < adv; w++) begin
                     int id = prev_ids[w];
                     n_pass++;
                     if (!prev_ok[w]) fail("passed an entry that was not done");
                     if (!prev_nocheck[w] && !removed.exists(id)) begin
-                        if (prev_need[w] && !replayed.exists(id))
-                            fail($sformatf("load %0d passed unreplayed", id));
-                        if (replayed.exists(id)) begin
-                            if (!got_half.exists(id) || arrival[id] > cyc - 1)
-                                fail("passed before replay data");
-                        end
+                        bit complete = prev_got[w][0] && (!prev_split[w] || prev_got[w][1]);
+                        if (prev_need[w] && !complete) fail($sformatf("load %0d passed without an ordered replay", id));
+                        if (prev_need[w] && complete && prev_val[w] != prev_prem[w] && !(squash_cyc.exists(
+                                id
+                            ) && squash_cyc[id] == cyc - 1))
+                            fail($sformatf("load %0d passed on a mismatch", id));
+                        if (complete && prev_arrival[w] > cyc - 1) fail("passed before replay data");
                         if (squash_cyc.exists(id) && squash_cyc[id] != cyc - 1)
                             fail("squashed load passed other than the cycle after the squash");
                     end
@@ -741,14 +812,18 @@ module tb_replay;
         prev_squash   = m_squash_valid;
         for (int w = 0; w < 4; w++) begin
             int i = idx_of(chk_flat + w);
+            int id = e_id[i];
             bit in_queue = (depth_chk + w) < lq_count();
-            prev_ids[w]     = e_id[i];
+            prev_ids[w]     = id;
             prev_ok[w]      = in_queue && e_valid[i] && e_done[i];
             prev_nocheck[w] = e_nocheck[i];
-            prev_need[w]    = model_need(i);
+            prev_need[w]    = model_need_strict(i);
+            prev_split[w]   = e_split[i];
+            prev_got[w]     = got_half.exists(id) ? got_half[id] : 2'b00;
+            prev_arrival[w] = arrival.exists(id) ? arrival[id] : 0;
+            prev_prem[w]    = e_value[i];
+            prev_val[w]     = exp_raw.exists(id) ? extend(exp_raw[id], e_size[i], e_signed[i]) : '0;
         end
-        if (e_valid[ci] && e_done[ci] && depth_chk < lq_count() && model_need(ci))
-            need_seen[e_id[ci]] = 1'b1;
 
         // the squash flush wait ends with the flush cycle
         if (tb_wait && flush_valid) tb_wait = 1'b0;
@@ -782,8 +857,16 @@ module tb_replay;
             if (m_rpl == {EW{1'b1}}) wrapped_now = 1'b1;
             m_rpl = m_rpl + 1'b1;
         end
-        if (wrapped_now)
-            for (int i = 0; i < LQD; i++) if (e_valid[i] && e_stamped[i]) e_wrapped[i] = 1'b1;
+        if (wrapped_now) for (int i = 0; i < LQD; i++) if (e_valid[i] && e_stamped[i]) e_wrapped[i] = 1'b1;
+
+        // events seen by executed loads
+        for (int i = 0; i < LQD; i++) begin
+            if (e_valid[i] && e_stamped[i]) begin
+                if (s_ev_inv_valid && (inv_b == e_bucket0[i] || (e_split[i] && inv_b == e_bucket1[i])))
+                    ev_snoop[e_id[i]] = 1'b1;
+                if (s_ev_fill_valid) ev_fill[e_id[i]] = 1'b1;
+            end
+        end
 
         // premature value and merge data for the next cycle
         val_next_valid = samp_val_rd_en;
@@ -808,8 +891,7 @@ module tb_replay;
             end
             tail_flat = (head_flat + keep) % (2 * LQD);
             next_tag  = flush_tag;
-            if (keep > 0)
-                sq_tail_flat = lq_sq_flat(e_sq_pos[idx_of(head_flat+keep-1)]) + $urandom_range(1);
+            if (keep > 0) sq_tail_flat = lq_sq_flat(e_sq_pos[idx_of(head_flat+keep-1)]) + $urandom_range(1);
             else sq_tail_flat = sq_head_flat;
             sq_tail_flat = sq_tail_flat % (2 * SQD);
             if (((sq_tail_flat - sq_head_flat + 2 * SQD) % (2 * SQD)) > SQD)
@@ -885,8 +967,8 @@ module tb_replay;
         // allocation, not in the cycle after a flush
         if (!flushed_last && !alloc_block && lq_count() < LQD && chance(p_alloc)) begin
             int i;
-            alloc($urandom_range(3), chance(p_split), chance(p_nocheck), chance(p_reord), chance(
-                  p_unres), $urandom_range(2), i);
+            alloc($urandom_range(3), chance(p_split), chance(p_nocheck), chance(p_reord), chance(p_unres),
+                  $urandom_range(2), i);
         end
 
         // events
@@ -942,7 +1024,11 @@ module tb_replay;
             inj_flush   = 1'b0;
         end
 
-        if (chance(p_filter_change)) filter = 2'($urandom);
+        commit_n = 3'($urandom_range(4));
+        if (chance(p_filter_change)) begin
+            filter             = 2'($urandom);
+            last_filter_change = cyc;
+        end
     endtask
 
     function automatic logic [7:0] flush_tag_age(logic [7:0] t);
@@ -1088,35 +1174,38 @@ module tb_replay;
         val_next_valid = 0;
         fill_due_cyc.delete();
         fill_due_mshr.delete();
-        prev_flush        = 1;
-        prev_wait         = 0;
-        prev_squash       = 0;
-        prev_chk_flat     = 0;
-        tb_wait           = 0;
-        sq_flush_pending  = 0;
-        alloc_block       = 0;
-        inj_flush         = 0;
-        s_ev_inv_valid    = 0;
-        s_ev_inv_line     = '0;
-        s_ev_fill_valid   = 0;
-        s_ev_fill_mshr    = '0;
-        flush_valid       = 0;
-        flush_tag         = '0;
-        hop_rd_valid      = 0;
-        hop_rd_addr       = '0;
-        hop_rd_kind       = '0;
-        hop_rd_mshr_valid = 0;
-        hop_rd_mshr       = '0;
-        hop_late_valid    = 0;
-        hop_late_tag      = '0;
-        hop_late_data     = '0;
-        m_rp_resp_valid   = 0;
-        m_rp_resp_code    = '0;
-        m_rp_resp_mshr    = '0;
-        m_rp_resp_data    = '0;
-        sbr_data          = '0;
-        sbr_mask          = '0;
-        val_rd_data       = '0;
+        prev_flush         = 1;
+        prev_wait          = 0;
+        prev_squash        = 0;
+        prev_chk_flat      = 0;
+        tb_wait            = 0;
+        sq_flush_pending   = 0;
+        alloc_block        = 0;
+        inj_flush          = 0;
+        s_ev_inv_valid     = 0;
+        s_ev_inv_line      = '0;
+        s_ev_fill_valid    = 0;
+        s_ev_fill_mshr     = '0;
+        flush_valid        = 0;
+        flush_tag          = '0;
+        commit_n           = '0;
+        last_filter_change = -10;
+        miss_id            = -1;
+        hop_rd_valid       = 0;
+        hop_rd_addr        = '0;
+        hop_rd_kind        = '0;
+        hop_rd_mshr_valid  = 0;
+        hop_rd_mshr        = '0;
+        hop_late_valid     = 0;
+        hop_late_tag       = '0;
+        hop_late_data      = '0;
+        m_rp_resp_valid    = 0;
+        m_rp_resp_code     = '0;
+        m_rp_resp_mshr     = '0;
+        m_rp_resp_data     = '0;
+        sbr_data           = '0;
+        sbr_mask           = '0;
+        val_rd_data        = '0;
         quiet();
         repeat (3) @(posedge clk);
         #1;
@@ -1150,14 +1239,13 @@ module tb_replay;
         while (m_snoop[e_bucket0[i]] >= EW'((1 << EW) - 2) ||
                (e_split[i] && m_snoop[e_bucket1[i]] >= EW'((1 << EW) - 2))) begin
             s_ev_inv_valid = 1'b1;
-            s_ev_inv_line  = (m_snoop[e_bucket0[i]] >= EW'((1 << EW) - 2)) ?
-                             {36'b0, 6'(e_pa[i][11:6])} : e_pa_hi[i];
+            s_ev_inv_line  = (m_snoop[e_bucket0[i]] >= EW'((1 << EW) - 2)) ? {36'b0, 6'(e_pa[i][11:6])} : e_pa_hi[i];
             step();
         end
     endtask
 
-    task automatic one_row(bit reord, bit unres, bit snoop, bit fill, bit wrap, bit split_hi,
-                           bit expect_replay, string name);
+    task automatic one_row(bit reord, bit unres, bit snoop, bit fill, bit wrap, bit split_hi, bit expect_replay,
+                           string name);
         int i, id;
         alloc(split_hi ? 3 : $urandom_range(3), split_hi, 0, reord, unres, 0, i);
         id = e_id[i];
@@ -1330,8 +1418,7 @@ module tb_replay;
         p_miss    = 0;
         fill_hold = 1'b0;
         step(12);
-        if (squash_cyc.exists(idx_) || passed.exists(idx_))
-            fail("removed load was squashed or passed");
+        if (squash_cyc.exists(idx_) || passed.exists(idx_)) fail("removed load was squashed or passed");
         p_commit = 60;
         alloc(1, 0, 0, 0, 1, 0, y);
         idy = e_id[y];
@@ -1391,8 +1478,7 @@ module tb_replay;
             step();
         end
         if (pulses != 1) fail("bucket wrap did not pulse once");
-        if (snoop_epochs[e_bucket0[x]*EW+:EW] !== e_snoop0[x])
-            fail("bucket did not return to the stamp");
+        if (snoop_epochs[e_bucket0[x]*EW+:EW] !== e_snoop0[x]) fail("bucket did not return to the stamp");
         if (!e_wrapped[x]) fail("model did not mark the wrap");
         set_done(x, 0);
         wait_passed(idx_);
@@ -1491,6 +1577,190 @@ module tb_replay;
     endtask
 
     // ------------------------------------------------------------------------
+    // Runs of replays
+    // ------------------------------------------------------------------------
+    // Keep the queue full of executed loads with no older stores
+    task automatic fill_queue(int size = 3);
+        int i;
+        while (lq_count() < LQD && !alloc_block) begin
+            alloc(size, 0, 0, 0, 0, 0, i);
+            set_done(i, 0);
+        end
+    endtask
+
+    task automatic run_loads(int n, output int ids[$]);
+        int i;
+        ids.delete();
+        for (int k = 0; k < n; k++) begin
+            alloc($urandom_range(3), 0, 0, 0, 0, 0, i);
+            ids.push_back(e_id[i]);
+        end
+    endtask
+
+    // One read per cycle on always-hitting loads
+    task automatic test_back_to_back();
+        int start_reads, cycles, ids[$];
+        real rate;
+        quiet();
+        filter   = `NB_FILTER_ALL;
+        p_commit = 100;
+        fill_queue();
+        step(20);
+        start_reads = n_req_cycles;
+        cycles      = 0;
+        repeat (400) begin
+            fill_queue();
+            step();
+            cycles++;
+        end
+        rate = real'(n_req_cycles - start_reads) / real'(cycles);
+        $display("replay port: %0d reads in %0d cycles (%0.1f%%)", n_req_cycles - start_reads, cycles, 100.0 * rate);
+        if (rate < 0.9) fail($sformatf("replay reads in %0.1f%% of cycles", 100.0 * rate));
+        wait_empty();
+    endtask
+
+    // Two mismatches in a row, with younger reads in flight behind the first
+    task automatic test_mismatch_run();
+        int ids[$];
+        int i0, i1;
+        quiet();
+        filter = `NB_FILTER_ALL;
+        run_loads(5, ids);
+        i0 = idx_of(head_flat);
+        i1 = idx_of(head_flat + 1);
+        set_done(i0, 1);
+        set_done(i1, 1);
+        for (int k = 2; k < 5; k++) set_done(idx_of(head_flat + k), 0);
+        wait_passed(ids[0]);
+        if (!squash_cyc.exists(ids[0])) fail("first mismatch not squashed");
+        wait_empty();
+        if (squash_cyc.exists(ids[1])) fail("second load squashed after the first squash");
+        for (int k = 1; k < 5; k++) begin
+            if (!removed.exists(ids[k])) fail("younger load survived the squash");
+            if (passed.exists(ids[k])) fail("younger load passed before the flush");
+        end
+        if (!replayed.exists(ids[1]) || !replayed.exists(ids[2]))
+            fail("no younger reads were in flight at the mismatch");
+        // the corrupt load behind a squashed one mismatches again once it is
+        // allocated anew, and is squashed on its own
+        run_loads(2, ids);
+        set_done(idx_of(head_flat), 1);
+        set_done(idx_of(head_flat + 1), 1);
+        wait_passed(ids[0]);
+        wait_empty();
+        if (!squash_cyc.exists(ids[0])) fail("back-to-back mismatch not squashed");
+    endtask
+
+    // A miss in the middle of a run stops the younger loads, which read again
+    task automatic test_miss_in_run();
+        int ids[$];
+        quiet();
+        filter = `NB_FILTER_ALL;
+        run_loads(5, ids);
+        miss_id = ids[1];
+        for (int k = 0; k < 5; k++) set_done(idx_of(head_flat + k), 0);
+        for (int k = 0; k < 5; k++) wait_passed(ids[k]);
+        if (miss_id != -1) fail("the miss was not injected");
+        if (reads_of[ids[1]] < 2) fail("missed load not read again");
+        if (reads_of[ids[2]] < 2) fail("younger load not read again after the miss");
+        if (reads_of[ids[0]] != 1) fail("older load read again");
+        wait_empty();
+    endtask
+
+    // A flush at a middle load with reads in flight, then a squash
+    task automatic test_flush_in_run();
+        int ids[$];
+        quiet();
+        filter   = `NB_FILTER_ALL;
+        p_commit = 0;
+        run_loads(5, ids);
+        for (int k = 0; k < 5; k++) set_done(idx_of(head_flat + k), 0);
+        while (!replayed.exists(ids[3])) step();
+        inj_flush     = 1'b1;
+        inj_flush_tag = e_tag[idx_of(head_flat+2)];
+        step(2);
+        for (int k = 2; k < 5; k++) if (!removed.exists(ids[k])) fail("flush did not remove a load");
+        wait_passed(ids[0]);
+        wait_passed(ids[1]);
+        step(10);
+        for (int k = 2; k < 5; k++)
+            if (passed.exists(ids[k]) || squash_cyc.exists(ids[k])) fail("removed load passed or squashed");
+        p_commit = 60;
+        wait_empty();
+        // squash with reads in flight and a flush arriving with the squash
+        run_loads(4, ids);
+        set_done(idx_of(head_flat), 1);
+        for (int k = 1; k < 4; k++) set_done(idx_of(head_flat + k), 1);
+        wait_passed(ids[0]);
+        wait_empty();
+        for (int k = 1; k < 4; k++) if (squash_cyc.exists(ids[k])) fail("younger load squashed");
+    endtask
+
+    // A load that needs no replay between two that do
+    task automatic test_skip_in_run();
+        int ids[$];
+        int i;
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        alloc(3, 0, 0, 0, 1, 0, i);
+        ids.push_back(e_id[i]);
+        alloc(2, 0, 0, 0, 0, 0, i);
+        ids.push_back(e_id[i]);
+        alloc(1, 0, 0, 0, 1, 0, i);
+        ids.push_back(e_id[i]);
+        alloc(0, 0, 0, 0, 0, 0, i);
+        ids.push_back(e_id[i]);
+        for (int k = 0; k < 4; k++) set_done(idx_of(head_flat + k), 0);
+        for (int k = 0; k < 4; k++) wait_passed(ids[k]);
+        if (!replayed.exists(ids[0]) || !replayed.exists(ids[2])) fail("unresolved load not replayed");
+        if (replayed.exists(ids[1]) || replayed.exists(ids[3])) fail("load needing none was read");
+        wait_empty();
+    endtask
+
+    // Loads needing none pass four per cycle while nothing is in flight
+    task automatic test_fast_pass();
+        int ids[$];
+        int i, best, start_flat;
+        quiet();
+        filter   = `NB_FILTER_NUS_NRS;
+        p_commit = 0;
+        for (int k = 0; k < 4; k++) begin
+            alloc($urandom_range(3), 0, 0, 0, 0, 0, i);
+            ids.push_back(e_id[i]);
+        end
+        for (int k = 0; k < 4; k++) set_done(idx_of(head_flat + k), 0);
+        best = 0;
+        repeat (6) begin
+            start_flat = lq_flat(chk_ptr);
+            step();
+            if ((lq_flat(chk_ptr) - start_flat + 2 * LQD) % (2 * LQD) > best)
+                best = (lq_flat(chk_ptr) - start_flat + 2 * LQD) % (2 * LQD);
+        end
+        if (best != 4) fail($sformatf("at most %0d loads passed in a cycle", best));
+        p_commit = 60;
+        wait_empty();
+    endtask
+
+    // A head-op read takes the port in the middle of a run
+    task automatic test_hop_in_run();
+        int ids  [$];
+        int hops;
+        quiet();
+        filter = `NB_FILTER_ALL;
+        run_loads(5, ids);
+        for (int k = 0; k < 5; k++) set_done(idx_of(head_flat + k), 0);
+        while (!replayed.exists(ids[1])) step();
+        hops     = n_hop;
+        p_hop_rd = 100;
+        step(3);
+        p_hop_rd = 0;
+        if (n_hop - hops < 2) fail("head-op reads did not take the port");
+        for (int k = 0; k < 5; k++) wait_passed(ids[k]);
+        for (int k = 0; k < 5; k++) if (!replayed.exists(ids[k])) fail("load in the run not replayed");
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
     // Random traffic
     // ------------------------------------------------------------------------
     task automatic test_random(int cycles);
@@ -1539,6 +1809,13 @@ module tb_replay;
         test_flush_during_replay();
         test_hop_priority();
         test_wrap();
+        test_fast_pass();
+        test_back_to_back();
+        test_mismatch_run();
+        test_miss_in_run();
+        test_flush_in_run();
+        test_skip_in_run();
+        test_hop_in_run();
         test_random(seed_cycles / 2);
         p_alloc    = 60;
         p_done     = 40;
@@ -1553,8 +1830,7 @@ module tb_replay;
         test_random(seed_cycles / 2);
         mid_reset();
         test_random(seed_cycles / 10);
-        $display("replays %0d squashes %0d passes %0d head-op reads %0d", n_replays, n_squash,
-                 n_pass, n_hop);
+        $display("replays %0d squashes %0d passes %0d head-op reads %0d", n_replays, n_squash, n_pass, n_hop);
         if (errors != 0) $fatal(1, "FAIL tb_replay: %0d errors", errors);
         $display("PASS tb_replay");
         $finish;
