@@ -8,7 +8,9 @@ Design Review
 The plan was reviewed before design work by reviewers who had no part in it and
 were given only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. A second review of the plan added six
-cases, and the two protocol models (``make model``) found four more. Each finding
+cases, and the two protocol models (``make model``) found four more. The change
+from one replay at a time to the replay pipeline was reviewed in the same way and
+added seven cases. Each finding
 names the failing case, its severity, the fix and the test or run that covers it.
 Tests are named as the regression names them (``make test``). Where the covering
 test is not yet written, the finding says so, and the gap is also listed in the
@@ -172,3 +174,51 @@ The protocol models found the cases below, each a counterexample to an earlier f
      - Ordering violation
      - Stamps are taken before the cycle's events, and a read requested in the invalidation cycle misses.
      - Model ``lsu_pipe``, ``unit.load_pipe``
+
+The review of the replay pipeline found the cases below. Two of them show no
+fault in the design as built, and the reason is given in place of a fix.
+
+.. list-table:: Replay pipeline review
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-1
+     - Independent always-hitting loads with no replay: a compare stage that takes one load per cycle makes at most one load per cycle commit-ready.
+     - Target missed
+     - While no replay is in flight, the check pointer passes up to four loads per cycle that need none, straight from the window. Only loads behind a replay in flight go through the compare stage one per cycle.
+     - ``unit.replay`` (four loads pass in one cycle). The two-load commit throughput run is not yet written.
+   * - PR-2
+     - ``St X; FENCE; Ld Y`` on each of two harts: the read of Y is sent before the FENCE completes and is used after it, so both loads read 0.
+     - Ordering violation
+     - No fault. The read pointer stops at the first entry that has not executed, and barrier entries and IO loads count as not executed until they complete at the head, so no read is sent past them.
+     - ``unit.replay`` (every request checks that all older entries have executed), ``make formal`` replay proof (same check on every request)
+   * - PR-3
+     - Two loads mismatch back to back. The second raises a squash and a late result for a tag that the first squash's flush removes, and reads of younger loads keep going out before the flush.
+     - Data corruption
+     - A mismatch at compare drops every younger load in flight in the same cycle. Nothing is read or passed until the ROB's flush arrives or no younger entry is left, so at most one squash is outstanding.
+     - ``unit.replay`` (mismatch run), replay checker (no read while a squash is outstanding)
+   * - PR-4
+     - A load found at compare to need a read that was not sent is read after younger loads were read, so a younger value can precede it, and a pass and compare that disagree can loop.
+     - Ordering violation
+     - It is handled like a miss: every younger load in flight is dropped and the read pointer returns to it. The second selection sees the same stamps with more events, so it can only need more and the load is read.
+     - ``unit.replay`` (random traffic with filter writes and events in flight), ``make formal`` replay proof (a replay counts only if sent after every older read)
+   * - PR-5
+     - The replay epoch counted at request also counts the load's own read and reads of younger loads, so under no-reorder every load read ahead replays.
+     - Extra replays
+     - The replay stamp is compared with the replay epoch when the read pointer selects the load, plus a read of an older load leaving in that cycle.
+     - ``unit.replay`` (load needing none between replayed loads, older-replay cases)
+   * - PR-6
+     - Replay epoch wraps while a load is in L1 to L3 and no flag is set, so after a full period the load reads as unreordered.
+     - Ordering violation (rare)
+     - No fault. The load pipe latches a wrap of the replay epoch in L1 to L3 together with the snoop and fill wraps, and the load queue sets the flag in every executed entry.
+     - Load pipe wrap latch (read, not tested by a new case), ``unit.replay`` wrap case
+   * - PR-7
+     - A squash is driven in the cycle a flush at an older tag removes its load, and the ROB later flushes at a tag that may belong to a new op.
+     - Undefined outcome
+     - A squash and late result whose load is removed by a flush in the same cycle are not sent.
+     - Replay checker (no squash of a removed load), ``unit.replay`` (flushes aimed at loads in flight)

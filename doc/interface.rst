@@ -465,7 +465,58 @@ never replayed again. A remote write and restore of the same value between early
 execution and replay therefore causes no squash. IO loads, LR, SC, AMO, fences and
 faulting ops are never replayed.
 
-5.2 Modes
+5.2 Replay Pipeline
+-------------------
+
+Two pointers walk the LQ in program order. The read pointer stops at the first
+entry that has not executed, so no read is sent past a barrier entry or an IO load
+before it completes at the head. While no replay is in flight, the check pointer
+moves with the read pointer and passes up to four loads per cycle that need no
+replay. A load that needs a replay, once every older store has left the SQ, is
+given a read, and the read pointer moves on to the next load. From then on every
+load, replayed or not, goes through the stages below one per cycle, so a run of
+replayed loads sends one read per cycle.
+
+.. table:: Replay stages
+
+   =======  ==================================================================
+   Stage    Work
+   =======  ==================================================================
+   Select   Filter decision at the read pointer, request registered
+   Request  Replay read on the port unless a head-op read takes it, SB search
+   Merge    SB bytes and premature value arrive
+   Data     L1D response, SB bytes merged
+   Compare  Final filter decision, value compare, pass or stop
+   =======  ==================================================================
+
+A head-op read always takes the port, and the replay request waits in its stage.
+A split load sends its two reads in consecutive cycles, first line first.
+
+The filter is applied again at the compare stage, after every older load has
+passed. The replay stamp is checked against the replay epoch taken when the read
+pointer selected the load, so only reads of older loads make it count as
+reordered. Snoop and fill events that arrive while the load is in flight are
+applied to it directly. The compare stage then does one of the following:
+
+- A load that needs no replay passes, and a read sent for it is dropped.
+- A load whose read hit and matches passes.
+- A load whose read hit and differs raises the squash in the next cycle in which
+  no head-op result holds the late port, and passes in that cycle.
+- A load that needs a replay whose read missed, was retried or was not sent is
+  read again. A missed line is read again after the fill of its MSHR.
+
+In the last two cases every younger load in flight is dropped and the read
+pointer returns to the load after the squashed one or to the load that is read
+again, so reads stay in program order and a load is never compared with data
+read before an older load's read. After a squash nothing is read or passed until
+the ROB's flush arrives or no younger entry is left.
+
+A flush drops every load in flight at or after its tag in the flush cycle, and
+both pointers are pulled back to the new tail. A squash whose load is removed by
+a flush in the same cycle is not sent. The commit-ready count follows the check
+pointer, so a squashed load is commit-ready from the cycle after its squash.
+
+5.3 Modes
 ---------
 
 In both modes every load stays ordered with every older load, which RVWMO allows

@@ -15,9 +15,9 @@ module nb_lsu_fv_replay #(
     // configuration and L1D events
     input logic [`NB_FILTER_W-1:0] filter,
     input logic                    inv_valid,
-    input logic [  `NB_LINE_W-1:0] inv_line,
+    input logic                    inv_line_bit,
     input logic                    fill_valid,
-    input logic [  `NB_MSHR_W-1:0] fill_mshr,
+    input logic                    fill_mshr_bit,
 
     // ROB and store queue actions
     input logic [2:0] alloc_n,
@@ -33,31 +33,24 @@ module nb_lsu_fv_replay #(
     input logic [                 3:0] exec_reord,
     input logic [                 3:0] exec_unres,
     input logic [                 3:0] exec_split,
-    input logic [4*`NB_BUCKET_W-1:0] exec_bucket0,
-    input logic [4*`NB_BUCKET_W-1:0] exec_bucket1,
-    input logic [      4*`NB_PA_W-1:0] exec_pa,
+    input logic [                 3:0] exec_bucket0_bit,
+    input logic [                 3:0] exec_bucket1_bit,
+    input logic [                31:0] exec_pa_low,
     input logic [    4*`NB_SIZE_W-1:0] alloc_size,
     input logic [                 3:0] alloc_signed,
 
     // data paths the proof leaves free
-    input logic [          `NB_XLEN-1:0] val_rd_data,
-    input logic [    8*`NB_WIN_BYTES-1:0] sbr_data,
-    input logic [      `NB_WIN_BYTES-1:0] sbr_mask,
+    input logic                          val_rd_bit,
     input logic [       `NB_RESP_W-1:0] resp_code,
-    input logic [       `NB_MSHR_W-1:0] resp_mshr,
-    input logic [    8*`NB_WIN_BYTES-1:0] resp_data,
-    input logic [`NB_SSIT_IDX_W-1:0]    det_ssit,
-    input logic [`NB_SSIT_IDX_W-1:0]    det_unres_ssit,
+    input logic                          resp_mshr_bit,
 
     // head-op traffic
     input logic                   hop_rd_valid,
-    input logic [   `NB_PA_W-1:0] hop_rd_addr,
     input logic [`NB_RKIND_W-1:0] hop_rd_kind,
     input logic                   hop_rd_mshr_valid,
     input logic [ `NB_MSHR_W-1:0] hop_rd_mshr,
     input logic                   hop_late_valid,
-    input logic [  `NB_TAG_W-1:0] hop_late_tag,
-    input logic [   `NB_XLEN-1:0] hop_late_data
+    input logic [  `NB_TAG_W-1:0] hop_late_tag
 );
 
     localparam LQ_DEPTH = 4;
@@ -69,6 +62,33 @@ module nb_lsu_fv_replay #(
     localparam PA_W = `NB_PA_W;
     localparam LINE_W = `NB_LINE_W;
     localparam OFF_W = `NB_LINE_OFF_W;
+
+    // ========================================================================
+    // Data the proof leaves free, narrowed to the bits that matter
+    // ========================================================================
+    // Values only decide match or mismatch, and one bit of each bucket,
+    // MSHR and line is enough for two of them to meet, so the rest is tied
+    // off to help the solver.
+    logic [    `NB_LINE_W-1:0] inv_line;
+    logic [    `NB_MSHR_W-1:0] fill_mshr;
+    logic [    `NB_MSHR_W-1:0] resp_mshr;
+    logic [4*`NB_BUCKET_W-1:0] exec_bucket0;
+    logic [4*`NB_BUCKET_W-1:0] exec_bucket1;
+    logic [    4*`NB_PA_W-1:0] exec_pa;
+    logic [      `NB_XLEN-1:0] val_rd_data;
+
+    assign inv_line    = {{(`NB_LINE_W - 1) {1'b0}}, inv_line_bit};
+    assign fill_mshr   = {{(`NB_MSHR_W - 1) {1'b0}}, fill_mshr_bit};
+    assign resp_mshr   = {{(`NB_MSHR_W - 1) {1'b0}}, resp_mshr_bit};
+    assign val_rd_data = {{(`NB_XLEN - 1) {1'b0}}, val_rd_bit};
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            exec_bucket0[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket0_bit[i]};
+            exec_bucket1[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket1_bit[i]};
+            exec_pa[i*`NB_PA_W+:`NB_PA_W]              = {{(`NB_PA_W - 8) {1'b0}}, exec_pa_low[i*8+:8]};
+        end
+    end
 
     // ========================================================================
     // Reset in the first cycle
@@ -89,14 +109,17 @@ module nb_lsu_fv_replay #(
     logic [TAG_W-1:0] base_tag;
     logic [PTR_W-1:0] used;
     logic [PTR_W-1:0] sq_used;
+    logic [PTR_W-1:0] rpl_ptr;
     logic [PTR_W-1:0] chk_ptr;
     logic [PTR_W-1:0] checked;
     logic [PTR_W-1:0] win_room;
+    logic [PTR_W-1:0] chk_room;
 
     assign used     = tail - head;
     assign sq_used  = sq_tail - sq_head;
     assign checked  = chk_ptr - head;
-    assign win_room = tail - chk_ptr;
+    assign win_room = tail - rpl_ptr;
+    assign chk_room = tail - chk_ptr;
 
     // ========================================================================
     // Entry state
@@ -159,7 +182,9 @@ module nb_lsu_fv_replay #(
     logic [            4*BKT_W-1:0] win_bucket1;
     logic [          4*EPOCH_W-1:0] win_fill;
     logic [          4*EPOCH_W-1:0] win_rpl;
+    logic [              IDX_W-1:0] rpl_idx;
     logic [              IDX_W-1:0] chk_idx;
+    logic [                    2:0] ready_n;
 
     logic                           rp_req_valid;
     logic [               PA_W-1:0] rp_req_addr;
@@ -168,13 +193,15 @@ module nb_lsu_fv_replay #(
     logic                           squash_valid;
     logic [              TAG_W-1:0] squash_tag;
 
+    assign rpl_idx  = rpl_ptr[IDX_W-1:0];
     assign chk_idx  = chk_ptr[IDX_W-1:0];
+    assign chk_ptr  = u_replay.chk_ptr;
     assign head_tag = base_tag - 8'd1;
 
     always_comb begin
         for (int k = 0; k < 4; k++) begin
             int unsigned e;
-            e = (chk_idx + k) % 4;
+            e = (rpl_idx + k) % 4;
             win_valid[k]                  = (k < win_room);
             win_done[k]                   = done[e];
             win_nocheck[k]                = nocheck[e];
@@ -214,9 +241,11 @@ module nb_lsu_fv_replay #(
         .lq_tail_ptr        (tail),
         .sq_head_ptr        (sq_head),
         .head_tag           (head_tag),
+        .commit_n           (commit_n),
         .flush_valid        (flush_valid),
         .flush_tag          (flush_tag),
-        .chk_ptr            (chk_ptr),
+        .rpl_ptr            (rpl_ptr),
+        .ready_n            (ready_n),
         .win_valid          (win_valid),
         .win_done           (win_done),
         .win_nocheck        (win_nocheck),
@@ -230,22 +259,22 @@ module nb_lsu_fv_replay #(
         .win_bucket1        (win_bucket1),
         .win_fill           (win_fill),
         .win_rpl            (win_rpl),
-        .det_tag            (base_tag + TAG_W'(checked)),
-        .det_pa             (pa[chk_idx]),
-        .det_pa_hi          (pa[chk_idx][PA_W-1:OFF_W] + 1'b1),
-        .det_size           (size[chk_idx]),
-        .det_signed         (sign[chk_idx]),
-        .det_sq_pos         (sq_pos[chk_idx]),
-        .det_ssit           (det_ssit),
-        .det_unres_ssit     (det_unres_ssit),
+        .det_tag            (base_tag + TAG_W'(rpl_ptr - head)),
+        .det_pa             (pa[rpl_idx]),
+        .det_pa_hi          (pa[rpl_idx][PA_W-1:OFF_W] + 1'b1),
+        .det_size           (size[rpl_idx]),
+        .det_signed         (sign[rpl_idx]),
+        .det_sq_pos         (sq_pos[rpl_idx]),
+        .det_ssit           ('0),
+        .det_unres_ssit     ('0),
         .val_rd_en          (),
         .val_rd_idx         (),
         .val_rd_data        (val_rd_data),
         .sbr_valid          (),
         .sbr_line           (),
         .sbr_dw             (),
-        .sbr_data           (sbr_data),
-        .sbr_mask           (sbr_mask),
+        .sbr_data           ('0),
+        .sbr_mask           ('0),
         .m_rp_req_valid     (rp_req_valid),
         .m_rp_req_addr      (rp_req_addr),
         .m_rp_req_kind      (),
@@ -254,10 +283,10 @@ module nb_lsu_fv_replay #(
         .m_rp_resp_valid    (rp_resp_valid),
         .m_rp_resp_code     (resp_code),
         .m_rp_resp_mshr     (resp_mshr),
-        .m_rp_resp_data     (resp_data),
+        .m_rp_resp_data     ('0),
         .hop_rd_valid       (hop_rd_valid),
         .hop_rd_ready       (hop_rd_ready),
-        .hop_rd_addr        (hop_rd_addr),
+        .hop_rd_addr        ('0),
         .hop_rd_kind        (hop_rd_kind),
         .hop_rd_mshr_valid  (hop_rd_mshr_valid),
         .hop_rd_mshr        (hop_rd_mshr),
@@ -267,7 +296,7 @@ module nb_lsu_fv_replay #(
         .hop_resp_data      (),
         .hop_late_valid     (hop_late_valid),
         .hop_late_tag       (hop_late_tag),
-        .hop_late_data      (hop_late_data),
+        .hop_late_data      ('0),
         .m_late_valid       (),
         .m_late_tag         (),
         .m_late_data        (),
@@ -282,6 +311,12 @@ module nb_lsu_fv_replay #(
         .cnt_squash_both    (),
         .cnt_squash_other   ()
     );
+
+    // A filter write during a wait can make a load found at compare need a
+    // read it was not given, which costs one more pass through the stages.
+    logic [`NB_FILTER_W-1:0] filter_last;
+
+    always_ff @(posedge clk) filter_last <= filter;
 
     // ========================================================================
     // ROB and store queue rules
@@ -308,6 +343,7 @@ module nb_lsu_fv_replay #(
 
     always_comb begin
         assume (alloc_n <= 3'd4);
+        assume ($countones(exec) <= 2);
         assume (alloc_n <= 3'd4 - used);
         assume (commit_n <= checked);
         assume (!flush_valid || (flush_at <= used));
@@ -315,27 +351,10 @@ module nb_lsu_fv_replay #(
         // the flush that answers a squash is at the next younger tag or older
         assume (!(flush_valid && squash_pending) || (flush_at <= squash_offset + 3'd1));
 
-        // Values only decide match or mismatch, so the datapath is kept
-        // narrow to help the solver.
-        assume (resp_data == '0);
-        assume (sbr_mask == '0);
-        assume (val_rd_data[`NB_XLEN-1:1] == '0);
-        assume (inv_line[`NB_LINE_W-1:1] == '0);
-        assume (exec_bucket0[3:1] == '0 && exec_bucket0[7:5] == '0 &&
-                exec_bucket0[11:9] == '0 && exec_bucket0[15:13] == '0);
-        assume (exec_bucket1[3:1] == '0 && exec_bucket1[7:5] == '0 &&
-                exec_bucket1[11:9] == '0 && exec_bucket1[15:13] == '0);
-        assume (hop_rd_addr == '0);
-        assume (hop_late_data == '0);
-        assume (resp_mshr[`NB_MSHR_W-1:1] == '0);
-        assume (fill_mshr[`NB_MSHR_W-1:1] == '0);
-        for (int i = 0; i < 4; i++) begin
-            assume (exec_pa[i*PA_W+8+:PA_W-8] == '0);
-        end
-
         assume (!(flush_valid && (commit_n != 3'd0)) || (flush_at >= commit_n));
 
         if (PROGRESS) begin
+            assume (rst || (filter == filter_last));
             assume (!flush_valid || (flush_at == squash_offset + 3'd1));
             assume (!hop_rd_valid);
             assume (!hop_late_valid);
@@ -362,6 +381,9 @@ module nb_lsu_fv_replay #(
     // L1D replay port: every request is answered two cycles later
     // ========================================================================
     logic             own_req;
+    logic [IDX_W-1:0] req_idx;
+    logic             req2_void;
+    logic [      3:0] younger_than_req;
     logic             req1_valid;
     logic             req1_own;
     logic [IDX_W-1:0] req1_idx;
@@ -374,6 +396,15 @@ module nb_lsu_fv_replay #(
     logic             req2_half;
 
     assign own_req       = rp_req_valid && !hop_rd_valid;
+    assign req_idx       = u_replay.rq_idx_reg;
+
+    // A read of a load makes every earlier read of a younger load stale
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            younger_than_req[i] = own_req && in_queue[i] && in_queue[req_idx] &&
+                                  (head_offset[i] > head_offset[req_idx]);
+        end
+    end
     assign rp_resp_valid = req2_valid;
 
     always_ff @(posedge clk) begin
@@ -385,10 +416,11 @@ module nb_lsu_fv_replay #(
             req2_valid <= req1_valid;
         end
         req1_own  <= own_req;
-        req1_idx  <= chk_idx;
-        req1_gen  <= gen[chk_idx];
-        req1_half <= split[chk_idx] &&
-                     (rp_req_addr[PA_W-1:OFF_W] == pa[chk_idx][PA_W-1:OFF_W] + 1'b1);
+        req1_idx  <= req_idx;
+        req1_gen  <= gen[req_idx];
+        req1_half <= split[req_idx] &&
+                     (rp_req_addr[PA_W-1:OFF_W] == pa[req_idx][PA_W-1:OFF_W] + 1'b1);
+        req2_void <= younger_than_req[req1_idx];
         req2_own  <= req1_own;
         req2_idx  <= req1_idx;
         req2_gen  <= req1_gen;
@@ -408,7 +440,8 @@ module nb_lsu_fv_replay #(
 
     assign inv_page_off = {inv_line[5:0], 6'b000000};
     assign inv_bucket   = `NB_BUCKET_OF(inv_page_off);
-    assign resp_credit  = req2_valid && req2_own && (resp_code == `NB_RESP_HIT) &&
+    assign resp_credit  = req2_valid && req2_own && !req2_void && !younger_than_req[req2_idx] &&
+                          (resp_code == `NB_RESP_HIT) &&
                           (gen[req2_idx] == req2_gen) && in_queue[req2_idx] && done[req2_idx];
 
     always_comb begin
@@ -476,7 +509,7 @@ module nb_lsu_fv_replay #(
                 snoop_seen[i] <= inv_valid && ((inv_bucket == b0) ||
                                                (exec_split[i] && (inv_bucket == b1)));
                 fill_seen[i]  <= fill_valid;
-                rpl_seen[i]   <= own_req;
+                rpl_seen[i]   <= own_req && in_queue[req_idx] && (head_offset[req_idx] < head_offset[i]);
                 got_lo[i]     <= 1'b0;
                 got_hi[i]     <= 1'b0;
             end else begin
@@ -485,8 +518,12 @@ module nb_lsu_fv_replay #(
                                  (inv_valid && ((inv_bucket == bucket0[i]) ||
                                                 (split[i] && (inv_bucket == bucket1[i]))));
                 fill_seen[i]  <= fill_seen[i] || fill_valid;
-                rpl_seen[i]   <= rpl_seen[i] || own_req;
-                if (resp_credit && (req2_idx == i)) begin
+                rpl_seen[i]   <= rpl_seen[i] ||
+                                 (own_req && in_queue[req_idx] && (head_offset[req_idx] < head_offset[i]));
+                if (younger_than_req[i]) begin
+                    got_lo[i] <= 1'b0;
+                    got_hi[i] <= 1'b0;
+                end else if (resp_credit && (req2_idx == i)) begin
                     got_lo[i] <= got_lo[i] || !req2_half;
                     got_hi[i] <= got_hi[i] || req2_half;
                 end
@@ -509,7 +546,7 @@ module nb_lsu_fv_replay #(
             logic [IDX_W-1:0] chk_offset;
             logic             changed;
             chk_offset  = IDX_W'(i - chk_idx);
-            passing[i]  = ({1'b0, chk_offset} < pass_count) && ({1'b0, chk_offset} < win_room) &&
+            passing[i]  = ({1'b0, chk_offset} < pass_count) && ({1'b0, chk_offset} < chk_room) &&
                           !removed[i];
             changed     = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[i] :
                           (filter == `NB_FILTER_NUS_NRM) ? fill_seen[i] : 1'b1;
@@ -518,6 +555,25 @@ module nb_lsu_fv_replay #(
         end
     end
 
+    // A replay read names an executed, unchecked load with no older store
+    // left in the store queue, at the address of one of its lines.
+    logic req_ok;
+
+    logic older_done;
+
+    always_comb begin
+        older_done = 1'b1;
+        for (int j = 0; j < 4; j++) begin
+            if (in_queue[j] && (head_offset[j] < head_offset[req_idx]) && !done[j]) older_done = 1'b0;
+        end
+    end
+
+    assign req_ok = in_queue[req_idx] && done[req_idx] && !nocheck[req_idx] && older_done &&
+                    (head_offset[req_idx] >= checked[IDX_W-1:0]) && (checked != 3'd4) &&
+                    (sq_head == sq_pos[req_idx]) &&
+                    ((rp_req_addr == pa[req_idx]) ||
+                     (split[req_idx] && (rp_req_addr == {pa[req_idx][PA_W-1:OFF_W] + 1'b1, 6'b000000})));
+
     generate
         if (!PROGRESS) begin : g_safety
             always_comb begin
@@ -525,6 +581,7 @@ module nb_lsu_fv_replay #(
                     for (int i = 0; i < 4; i++) begin
                         assert (!(passing[i] && need[i]) || replayed[i]);
                     end
+                    assert (!own_req || req_ok);
                 end
             end
         end
@@ -537,7 +594,7 @@ module nb_lsu_fv_replay #(
     logic [      4:0] wait_count;
     logic             head_ready;
 
-    assign head_ready = win_valid[0] && done[chk_idx] && (sq_head == sq_pos[chk_idx]);
+    assign head_ready = (chk_room != 3'd0) && done[chk_idx] && (sq_head == sq_pos[chk_idx]);
 
     always_ff @(posedge clk) begin
         if (rst) begin

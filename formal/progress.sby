@@ -9,10 +9,12 @@ depth 24
 abc bmc3
 
 [script]
-read_slang -I . --top nb_lsu_fv_replay -G PROGRESS=1 -G BOUND=7 nb_lsu_replay.v nb_lsu_fv_replay.sv
+read_slang -I . --top nb_lsu_fv_replay -G PROGRESS=1 -G BOUND=11 nb_lsu_replay_filter.v nb_lsu_replay_cmp.v nb_lsu_replay.v nb_lsu_fv_replay.sv
 prep -top nb_lsu_fv_replay
 
 [files]
 rtl/include/nb_lsu_defs.vh
+rtl/nb_lsu_replay_filter.v
+rtl/nb_lsu_replay_cmp.v
 rtl/nb_lsu_replay.v
 formal/nb_lsu_fv_replay.sv

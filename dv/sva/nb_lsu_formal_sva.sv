@@ -307,7 +307,7 @@ module nb_lsu_replay_rule_sva #(
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     parameter SQ_PTR_W = 7,
-    parameter BOUND    = 10
+    parameter BOUND    = 11
 ) (
     input logic                  clk,
     input logic                  rst,
@@ -485,10 +485,12 @@ module nb_lsu_replay_rule_sva #(
     assert property (@(posedge clk) disable iff (rst) pass_ok);
 
     // Progress is counted only while the L1D answers hit, no head op uses
-    // the replay port and every squash is followed at once by its flush. A
+    // the replay port, the filter is not written and every squash is
+    // followed at once by its flush. A
     // read can miss before its load reaches the check pointer, so a miss is
     // kept with the load.
     logic [LQ_PTR_W-1:0] chk_last;
+    logic [         1:0] filter_last;
     logic                squash_last;
     logic                head_ready;
     logic                void_wait;
@@ -499,7 +501,7 @@ module nb_lsu_replay_rule_sva #(
     assign head_ready  = (chk_ptr != tail_ptr) &&
                          ((rpl_ptr == chk_ptr) ? (win_valid[0] && win_done[0] && (sq_head_ptr == det_sq_pos)) :
                                                  (sq_head_ptr == seen_sq_pos[chk_ptr[LQ_IDX_W-1:0]]));
-    assign rule_broken = hop_rd_valid || hop_late_valid ||
+    assign rule_broken = hop_rd_valid || hop_late_valid || (filter != filter_last) ||
                          (req_pipe[1] && resp_valid && (resp_code != `NB_RESP_HIT)) ||
                          missed[chk_ptr[LQ_IDX_W-1:0]] ||
                          (flush_valid != squash_last);
@@ -507,11 +509,13 @@ module nb_lsu_replay_rule_sva #(
     always_ff @(posedge clk) begin
         if (rst) begin
             chk_last    <= '0;
+            filter_last <= filter;
             squash_last <= 1'b0;
             void_wait   <= 1'b0;
             wait_count  <= 0;
         end else begin
             chk_last    <= chk_ptr;
+            filter_last <= filter;
             squash_last <= squash_valid;
             if (!head_ready || (chk_ptr != chk_last)) begin
                 wait_count <= head_ready ? 1 : 0;
