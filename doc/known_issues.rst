@@ -26,9 +26,9 @@ project.
    * - NB-5
      - Unbounded proofs of forwarding, the replay rule and head progress
      - ``make formal`` proves load queue order by induction and checks the
-       other three properties to depths 8, 20 and 24 only. Induction did not
-       close without invariants that exclude unreachable parked-store and
-       replay-engine states.
+       other three properties to depths 8, 12 and 24 only (head progress bound
+       11 cycles). The replay proof stops at depth 12 because each step of the
+       replay pipeline roughly triples its run time.
    * - NB-6
      - ``make pnr`` of the whole block
      - ``make pnr`` lays out queue control at full size (routed, no DRC,
@@ -123,9 +123,6 @@ corruption or hangs seen in any run.
      - Re-issue is not strictly oldest first
      - An offer held until the pipe accepts it is not replaced by an older
        entry that wakes later.
-   * - KW-4
-     - One load replays at a time, about five cycles each
-     - Enough for the replay-rate targets, costly under the replay-all filter.
    * - KW-5
      - At store queues below 16 entries the MSHR id of a parked load is compared
        on its low bits only
@@ -137,10 +134,6 @@ corruption or hangs seen in any run.
        not report permission gains as fills (model finding MF-1)
      - Deferred invalidations and the no-recent-miss filter are therefore not
        exercised at the top level.
-   * - KW-8
-     - Replay file is above the style's 600 lines of logic
-     - The load queue, load pipe, store queue and store buffer are split. The
-       replay unit is split with its pipelined rebuild.
    * - KW-9
      - The replay check pointer loop (from the LQ head pointer to the check
        register) is the worst path of the block, and every register-to-register
@@ -160,3 +153,18 @@ corruption or hangs seen in any run.
        when a flush empties them
      - The tails move back in the cycle after the flush. The specification
        gives no cycle for the change, and the mode-change tests pass.
+   * - KW-12
+     - A replayed load whose read waits for an older store to reach the store
+       buffer costs about five cycles
+     - That store commits only after the older load's compare, so runs of
+       replays mixed with stores do not flow back to back.
+   * - KW-13
+     - Replay reads dropped after a miss or mismatch still advance the replay
+       epoch
+     - Younger loads that executed before them count as reordered, which costs
+       replays, never correctness (``top.random.rvwmo.1`` replays 634 loads per
+       thousand, 520 with the earlier one-at-a-time replay).
+   * - KW-14
+     - A filter write while loads are in flight can make a load at compare need
+       a read that it was not given
+     - It is read again through every stage, one rewind per write.
