@@ -35,7 +35,11 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               dr09_same_cycle_resolve.tso.30 dr13_pair_complete.rvwmo.31 \
               dr14_alloc_after_flush.tso.32 dr14_alloc_after_flush.rvwmo.33 \
               reset_first_cycle.tso.34 reset_first_cycle.rvwmo.35 sr3_full_window.tso.36 \
-              sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39
+              sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39 \
+              l1d_locked_inv.rvwmo.61 l1d_locked_inv.tso.62 l1d_permission_fill.rvwmo.63 \
+              l1d_permission_fill.tso.64 sr4_slow_device.rvwmo.65 sr4_slow_device.tso.66 \
+              random_nrm.rvwmo.67 random_nrm.tso.68 random_no_reorder.rvwmo.69 \
+              random_replay_all.tso.69
 
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22

@@ -441,6 +441,90 @@ module nb_lsu_port_chk #(
   assert property (disable iff (rst)
         m_l1ld1_req_valid ##1 m_l1ld1_tag_kill |-> ##1 !m_l1ld1_resp_valid);
 
+  // ========================================================================
+  // Line lock
+  // ========================================================================
+  // A locked read answered hit takes the lock, and it is held up to and
+  // including the cycle that answers the unlocking write of that line.
+  localparam LOCK_BOUND = 68;
+
+  logic                  rp_d1_locked;
+  logic                  rp_d2_locked;
+  logic [`NB_LINE_W-1:0] rp_d1_line;
+  logic [`NB_LINE_W-1:0] rp_d2_line;
+  logic                  wr_d1_unlock;
+  logic                  wr_d2_unlock;
+  logic [`NB_LINE_W-1:0] wr_d1_line;
+  logic [`NB_LINE_W-1:0] wr_d2_line;
+  logic                  lock_valid;
+  logic [`NB_LINE_W-1:0] lock_line;
+  logic                  lock_unlock_sent;
+  logic [           7:0] lock_age;
+  logic                  lock_grant;
+  logic                  lock_unlock_now;
+  logic                  lock_unlock_answer;
+
+  assign lock_grant = rp_d2_locked && m_l1rp_resp_valid && (m_l1rp_resp_code == `NB_RESP_HIT);
+  assign lock_unlock_now = lock_valid && m_l1wr_req_valid && m_l1wr_req_unlock &&
+                           (m_l1wr_req_line == lock_line);
+  assign lock_unlock_answer = lock_valid && wr_d2_unlock && (wr_d2_line == lock_line);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rp_d1_locked     <= 1'b0;
+      rp_d2_locked     <= 1'b0;
+      wr_d1_unlock     <= 1'b0;
+      wr_d2_unlock     <= 1'b0;
+      lock_valid       <= 1'b0;
+      lock_unlock_sent <= 1'b0;
+      lock_age         <= '0;
+    end else begin
+      rp_d1_locked <= m_l1rp_req_valid && (m_l1rp_req_kind == `NB_RKIND_LOCKED);
+      rp_d2_locked <= rp_d1_locked;
+      wr_d1_unlock <= m_l1wr_req_valid && m_l1wr_req_unlock;
+      wr_d2_unlock <= wr_d1_unlock;
+      if (lock_grant) begin
+        lock_valid       <= 1'b1;
+        lock_unlock_sent <= 1'b0;
+        lock_age         <= 8'd1;
+      end else if (lock_unlock_answer) begin
+        lock_valid <= 1'b0;
+      end else if (lock_valid) begin
+        if (lock_unlock_now) lock_unlock_sent <= 1'b1;
+        if (lock_age != '1) lock_age <= lock_age + 8'd1;
+      end
+    end
+    rp_d1_line <= m_l1rp_req_addr[`NB_PA_W-1:`NB_LINE_OFF_W];
+    rp_d2_line <= rp_d1_line;
+    wr_d1_line <= m_l1wr_req_line;
+    wr_d2_line <= wr_d1_line;
+    if (lock_grant) lock_line <= rp_d2_line;
+  end
+
+  // The locked line keeps write permission, so no invalidation of it is
+  // reported and its unlocking write is done
+  a_l1_no_inv_of_locked_line :
+  assert property (disable iff (rst)
+        lock_valid && s_l1ev_inv_valid |-> s_l1ev_inv_line != lock_line);
+
+  a_l1_no_inv_at_lock_grant :
+  assert property (disable iff (rst)
+        lock_grant && s_l1ev_inv_valid |-> s_l1ev_inv_line != rp_d2_line);
+
+  a_l1_unlock_done :
+  assert property (disable iff (rst)
+        lock_unlock_answer |-> m_l1wr_resp_valid && (m_l1wr_resp_code == `NB_WRESP_DONE));
+
+  // The LSU holds one lock and sends its unlock within the bound
+  a_l1_one_lock :
+  assert property (disable iff (rst)
+        m_l1rp_req_valid && (m_l1rp_req_kind == `NB_RKIND_LOCKED) |->
+            !(lock_valid && !lock_unlock_sent));
+
+  a_l1_unlock_within_bound :
+  assert property (disable iff (rst)
+        lock_valid && !lock_unlock_sent && !lock_unlock_now |-> lock_age < LOCK_BOUND);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 

@@ -41,6 +41,7 @@ class nb_tb_env;
     golden  = new(gen.pagemap);
     tlb     = new(vif, cfg, gen.pagemap);
     l1d     = new(vif, cfg);
+    golden.device = l1d.device;
     rob     = new(vif, cfg, golden);
     rob.ops = ops;
     rob.gen = gen;
@@ -212,6 +213,8 @@ class nb_tb_env;
              l1d.load_reads, l1d.load_hits, l1d.replay_reads, l1d.line_writes, l1d.refusals);
     $display("stats: L1D %0d invalidations, %0d fills; DTLB %0d requests, %0d misses, %0d walks",
              l1d.invalidations, l1d.fills, tlb.requests, tlb.misses, tlb.walks);
+    $display("stats: L1D %0d locks, %0d deferred invalidations (longest %0d cycles), %0d permission fills, %0d device reads",
+             l1d.locks, l1d.deferrals, l1d.longest_deferral, l1d.permission_fills, l1d.device.reads);
     for (int i = 0; i < `NB_NUM_CNT; i++) begin
       string label;
       label = names[i];
@@ -263,6 +266,7 @@ class nb_tb_env;
     traffic = 1'b0;
     errors = l1d.mem.compare(golden.mem, "memory");
     if (errors > 0) nb_tb_fail($sformatf("%0d memory bytes differ after the drain", errors));
+    l1d.final_check();
     $display("checked %0d committed loads against the reference", rob.checked_loads);
     report();
 

@@ -12,6 +12,7 @@ class nb_tb_mshr;
   longint               last_refusal;
   bit                   uncached;
   bit                   for_write;
+  bit                   upgrade;
   bit                   filled;
   bit [`NB_PA_W-1:0]    address;
   bit [127:0]           data;
@@ -43,13 +44,88 @@ class nb_tb_write;
   bit                   uncached;
 endclass
 
+// ----------------------------------------------------------------------------
+// Slow uncached device, a new value on every read
+// ----------------------------------------------------------------------------
+class nb_tb_device;
+
+  localparam int FIFO_DEPTH  = 16;
+  localparam int LATENCY_MIN = 4;
+  localparam int LATENCY_MAX = 60;
+
+  bit [127:0]          fifo[$];
+
+  // Reads not yet matched to a committed IO load, oldest first
+  bit [`NB_PA_W-1:0]   served_address[$];
+  bit [127:0]          served_data[$];
+
+  int                  reads;
+  int                  collected;
+
+  function new();
+    reset();
+  endfunction
+
+  // Reads of accesses lost to a reset are repeated after it
+  function void reset();
+    served_address.delete();
+    served_data.delete();
+  endfunction
+
+  function int latency();
+    return $urandom_range(LATENCY_MAX, LATENCY_MIN);
+  endfunction
+
+  function bit [127:0] read(bit [`NB_PA_W-1:0] address);
+    bit [127:0] value;
+    while (fifo.size() < FIFO_DEPTH) fifo.push_back({$urandom(), $urandom(), $urandom(), $urandom()});
+    value = fifo.pop_front();
+    served_address.push_back(address);
+    served_data.push_back(value);
+    reads++;
+    return value;
+  endfunction
+
+  // Raw bytes of the committed IO load, from its own device read
+  function bit [63:0] collect(bit [`NB_PA_W-1:0] address, int bytes);
+    bit [127:0] window;
+    bit [63:0]  value;
+    value = '0;
+    if (served_address.size() == 0) begin
+      nb_tb_fail($sformatf("IO load at PA %h committed without a device read", address));
+      return value;
+    end
+    if (served_address[0] != address)
+      nb_tb_fail($sformatf("IO load at PA %h committed, the next device read was at %h", address,
+                           served_address[0]));
+    window = served_data[0];
+    void'(served_address.pop_front());
+    void'(served_data.pop_front());
+    collected++;
+    for (int i = 0; i < bytes; i++) value[8*i+:8] = window[8*(address[2:0]+i)+:8];
+    return value;
+  endfunction
+
+  function void final_check();
+    if (served_address.size() > 0)
+      nb_tb_fail($sformatf("%0d device reads more than committed IO loads, first at PA %h",
+                           served_address.size(), served_address[0]));
+  endfunction
+
+endclass
+
 class nb_tb_l1d;
 
   localparam int MSHRS = 1 << `NB_MSHR_W;
 
+  // A locked line is picked for invalidation at this multiple of the random rate, so that
+  // deferrals happen in short runs as well
+  localparam int LOCKED_INV_SCALE = 4;
+
   virtual nb_lsu_if     vif;
   nb_tb_cfg             cfg;
   nb_tb_mem             mem;
+  nb_tb_device          device;
 
   bit                   resident[bit [`NB_LINE_W-1:0]];
   bit                   writable[bit [`NB_LINE_W-1:0]];
@@ -58,6 +134,12 @@ class nb_tb_l1d;
 
   bit                   locked;
   bit [`NB_LINE_W-1:0]  locked_line;
+  longint               locked_at;
+
+  // External invalidations waiting for the event port, and those held by the lock
+  bit [`NB_LINE_W-1:0]  inv_pending[$];
+  bit [`NB_LINE_W-1:0]  inv_deferred[$];
+  longint               inv_deferred_at[$];
   bit                   order_blocked;
   bit [`NB_LINE_W-1:0]  order_line;
 
@@ -76,7 +158,11 @@ class nb_tb_l1d;
   int                   refusals;
   int                   invalidations;
   int                   fills;
-  int                   device_reads;
+  int                   permission_fills;
+  int                   device_fills;
+  int                   deferrals;
+  int                   longest_deferral;
+  int                   locks;
 
   longint               now;
 
@@ -88,13 +174,16 @@ class nb_tb_l1d;
     this.vif = vif;
     this.cfg = cfg;
     mem      = new();
+    device   = new();
     for (int m = 0; m < MSHRS; m++) mshr[m] = new();
     reset();
   endfunction
 
-  // Contents and residency survive a reset, everything in flight does not
+  // Contents and residency survive a reset, everything in flight does not. A reset drops the
+  // lock, so the invalidations it held are performed.
   function void reset();
     for (int m = 0; m < MSHRS; m++) mshr[m].valid = 1'b0;
+    if (locked) release_lock();
     locked        = 1'b0;
     order_blocked = 1'b0;
     tag_wait[0]   = 1'b0;
@@ -102,6 +191,7 @@ class nb_tb_l1d;
     rp_wait       = null;
     reads.delete();
     writes.delete();
+    device.reset();
   endfunction
 
   function void warm(bit [`NB_PA_W-1:0] address);
@@ -165,6 +255,7 @@ class nb_tb_l1d;
 
   function bit line_present(bit [`NB_LINE_W-1:0] line, longint requested);
     if (!resident.exists(line)) return 1'b0;
+    if (line inside {inv_pending}) return 1'b0;
     if (last_inv.exists(line) && last_inv[line] >= requested) return 1'b0;
     return 1'b1;
   endfunction
@@ -205,12 +296,54 @@ class nb_tb_l1d;
       mshr[m].line      = line;
       mshr[m].uncached  = 1'b0;
       mshr[m].for_write = 1'b0;
+      mshr[m].upgrade   = 1'b0;
       mshr[m].filled    = 1'b0;
       mshr[m].fill_at   = 0;
     end
+    if (for_write && !mshr[m].for_write && resident.exists(line) && !writable.exists(line))
+      mshr[m].upgrade = 1'b1;
     mshr[m].for_write |= for_write;
     schedule_fill(m, cycle);
     return m;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // External invalidations
+  // ------------------------------------------------------------------------
+  // Queued here and reported on the event port in the cycle they take effect, one per cycle.
+  // The locked line keeps write permission, so its invalidation waits for the unlock.
+  function void external_invalidate(bit [`NB_LINE_W-1:0] line);
+    if (locked && line == locked_line) begin
+      if (!(line inside {inv_deferred})) begin
+        inv_deferred.push_back(line);
+        inv_deferred_at.push_back(now);
+        deferrals++;
+        note($sformatf("invalidation of locked line %h deferred", line));
+      end
+      return;
+    end
+    if (line inside {inv_pending} || !resident.exists(line)) return;
+    inv_pending.push_back(line);
+  endfunction
+
+  // No invalidation of the line is waiting or held
+  function bit invalidated(bit [`NB_LINE_W-1:0] line);
+    return !(line inside {inv_pending}) && !(line inside {inv_deferred});
+  endfunction
+
+  function bit holds_lock(bit [`NB_LINE_W-1:0] line);
+    return locked && locked_line == line;
+  endfunction
+
+  function void release_lock();
+    locked = 1'b0;
+    foreach (inv_deferred[i]) begin
+      if (now - inv_deferred_at[i] > longest_deferral) longest_deferral = now - inv_deferred_at[i];
+      if (!(inv_deferred[i] inside {inv_pending}) && resident.exists(inv_deferred[i]))
+        inv_pending.push_back(inv_deferred[i]);
+    end
+    inv_deferred.delete();
+    inv_deferred_at.delete();
   endfunction
 
   // ------------------------------------------------------------------------
@@ -227,10 +360,19 @@ class nb_tb_l1d;
     vif.s_l1ev_inv_valid  = 1'b0;
     vif.s_l1ev_inv_line   = {$urandom(), $urandom()};
 
-    // One fill, the most overdue first
+    // Random invalidations, now and then aimed at the locked line
+    if (locked && $urandom_range(999) < LOCKED_INV_SCALE * cfg.l1_inv_per_mille)
+      external_invalidate(locked_line);
+    if ($urandom_range(999) < cfg.l1_inv_per_mille) begin
+      foreach (resident[l]) if (mshr_of(l) < 0) candidates.push_back(l);
+      if (candidates.size() > 0) external_invalidate(candidates[$urandom_range(candidates.size() - 1)]);
+    end
+
+    // One fill, the most overdue first, never ahead of an invalidation of its line
     best = -1;
     for (int m = 0; m < MSHRS; m++)
       if (mshr[m].valid && !mshr[m].filled && mshr[m].fill_at <= cycle &&
+          (mshr[m].uncached || !(mshr[m].line inside {inv_pending})) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
       if (mshr[best].last_refusal >= cycle)
@@ -239,31 +381,30 @@ class nb_tb_l1d;
       vif.s_l1ev_fill_line  = mshr[best].line;
       vif.s_l1ev_fill_mshr  = best;
       fills++;
-      note($sformatf("fill line %h MSHR %0d", mshr[best].line, best));
-      if (mshr[best].uncached) mshr[best].filled = 1'b1;
-      else begin
+      note($sformatf("fill line %h MSHR %0d%s", mshr[best].line, best,
+                     nb_tb_pick(mshr[best].upgrade, ", write permission", "")));
+      if (mshr[best].uncached) begin
+        mshr[best].filled = 1'b1;
+        device_fills++;
+      end else begin
+        if (mshr[best].upgrade) permission_fills++;
         resident[mshr[best].line] = 1'b1;
         if (mshr[best].for_write || $urandom_range(1)) writable[mshr[best].line] = 1'b1;
         mshr[best].valid = 1'b0;
       end
     end
 
-    // One invalidation of a line that is neither locked nor being filled
-    if ($urandom_range(999) < cfg.l1_inv_per_mille) begin
-      foreach (resident[l])
-        if (!(locked && l == locked_line) && mshr_of(l) < 0 &&
-            !(vif.s_l1ev_fill_valid && vif.s_l1ev_fill_line == l))
-          candidates.push_back(l);
-      if (candidates.size() > 0) begin
-        line = candidates[$urandom_range(candidates.size() - 1)];
-        resident.delete(line);
-        writable.delete(line);
-        last_inv[line]       = cycle;
-        vif.s_l1ev_inv_valid = 1'b1;
-        vif.s_l1ev_inv_line  = line;
-        invalidations++;
-        note($sformatf("invalidate line %h", line));
-      end
+    // One invalidation takes effect, the oldest waiting
+    if (inv_pending.size() > 0) begin
+      line = inv_pending.pop_front();
+      if (holds_lock(line)) nb_tb_fail($sformatf("L1D model: invalidation of locked line %h", line));
+      resident.delete(line);
+      writable.delete(line);
+      last_inv[line]       = cycle;
+      vif.s_l1ev_inv_valid = 1'b1;
+      vif.s_l1ev_inv_line  = line;
+      invalidations++;
+      note($sformatf("invalidate line %h", line));
     end
   endfunction
 
@@ -297,7 +438,7 @@ class nb_tb_l1d;
 
     if (write.unlock && locked && write.line == locked_line) begin
       if (code != `NB_WRESP_DONE) nb_tb_fail("L1D rule 2: unlocking write refused");
-      locked = 1'b0;
+      release_lock();
     end
     if (write.ordered) begin
       if (code == `NB_WRESP_DONE && order_blocked && write.line == order_line)
@@ -350,28 +491,28 @@ class nb_tb_l1d;
         mshr[m].valid = 1'b0;
         return;
       end
+      // A slow access is answered miss and its data kept under the MSHR until collected
       if ($urandom_range(99) < cfg.l1_uncached_miss_pct) begin
         m = mshr_free();
         if (m < 0) begin
           code = `NB_RESP_RETRY;
           return;
         end
-        device_reads++;
-        mshr[m].valid    = 1'b1;
-        mshr[m].uncached = 1'b1;
-        mshr[m].filled   = 1'b0;
-        mshr[m].line     = line;
-        mshr[m].address  = read.address;
-        mshr[m].data     = read.data;
-        mshr[m].fill_at  = 0;
-        schedule_fill(m, cycle);
+        mshr[m].valid        = 1'b1;
+        mshr[m].uncached     = 1'b1;
+        mshr[m].upgrade      = 1'b0;
+        mshr[m].filled       = 1'b0;
+        mshr[m].line         = line;
+        mshr[m].address      = read.address;
+        mshr[m].data         = device.read(read.address);
+        mshr[m].last_refusal = cycle;
+        mshr[m].fill_at      = read.requested + device.latency();
         code = `NB_RESP_MISS;
         id   = m;
         return;
       end
-      device_reads++;
       code = `NB_RESP_HIT;
-      data = read.data;
+      data = device.read(read.address);
       return;
     end
 
@@ -391,6 +532,8 @@ class nb_tb_l1d;
           nb_tb_fail($sformatf("L1D: second lock while %h is locked", locked_line));
         locked      = 1'b1;
         locked_line = line;
+        locked_at   = cycle;
+        locks++;
       end
       return;
     end
@@ -521,9 +664,18 @@ class nb_tb_l1d;
     end
   endfunction
 
+  function void final_check();
+    device.final_check();
+    if (locked) nb_tb_fail($sformatf("line %h is still locked at the end, since cycle %0d",
+                                     locked_line, locked_at));
+    if (inv_pending.size() > 0 || inv_deferred.size() > 0)
+      nb_tb_fail($sformatf("%0d invalidations never reported", inv_pending.size() +
+                           inv_deferred.size()));
+  endfunction
+
   function bit idle();
     return reads.size() == 0 && writes.size() == 0 && rp_wait == null && !tag_wait[0] &&
-           !tag_wait[1];
+           !tag_wait[1] && inv_pending.size() == 0;
   endfunction
 
 endclass

@@ -82,7 +82,7 @@ class nb_tb_cfg;
     soft l1_mshrs inside {[2 : 16]};
     soft l1_fill_delay_max inside {[2 : 40]};
     soft l1_inv_per_mille inside {[0 : 40]};
-    soft l1_uncached_miss_pct inside {[0 : 60]};
+    soft l1_uncached_miss_pct inside {[25 : 100]};
   }
 
   constraint c_tlb {
@@ -96,6 +96,27 @@ class nb_tb_cfg;
     case (test)
       "random":
         return this.randomize();
+      "random_nrm":
+        return this.randomize() with {
+          filter == `NB_FILTER_NUS_NRM;
+          atomic_pct inside {[1 : 3]};
+          io_pct inside {[1 : 2]};
+          l1_inv_per_mille inside {[5 : 40]};
+        };
+      "random_no_reorder":
+        return this.randomize() with {
+          filter == `NB_FILTER_NO_REORD;
+          atomic_pct inside {[1 : 3]};
+          io_pct inside {[1 : 2]};
+          l1_inv_per_mille inside {[5 : 40]};
+        };
+      "random_replay_all":
+        return this.randomize() with {
+          filter == `NB_FILTER_ALL;
+          atomic_pct inside {[1 : 3]};
+          io_pct inside {[1 : 2]};
+          l1_inv_per_mille inside {[5 : 40]};
+        };
       "reset": begin
         reset_count = 3;
         return this.randomize() with { num_ops inside {[1500 : 3000]}; };
@@ -505,6 +526,8 @@ class nb_tb_gen;
 
 endclass
 
+typedef class nb_tb_device;
+
 // ----------------------------------------------------------------------------
 // Reference: single-hart program order
 // ----------------------------------------------------------------------------
@@ -512,6 +535,7 @@ class nb_tb_ref;
 
   nb_tb_mem     mem;
   nb_tb_pagemap pagemap;
+  nb_tb_device  device;
 
   function new(nb_tb_pagemap pagemap);
     this.pagemap = pagemap;
@@ -535,9 +559,12 @@ class nb_tb_ref;
     endcase
   endfunction
 
+  // An IO load returns what its own device read returned
   function bit [63:0] load(nb_tb_op op);
     bit [63:0] value;
     value = '0;
+    if (op.io && device != null)
+      return extend(device.collect(paddr_of(op.vaddr()), op.bytes()), op.size, op.is_signed);
     for (int i = 0; i < op.bytes(); i++)
       value[8*i+:8] = mem.read(paddr_of(op.vaddr() + i));
     return extend(value, op.size, op.is_signed);

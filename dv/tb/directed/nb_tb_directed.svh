@@ -32,6 +32,9 @@ typedef class nb_tb_dr14;
 typedef class nb_tb_reset_first;
 typedef class nb_tb_sr3;
 typedef class nb_tb_sr5;
+typedef class nb_tb_locked_inv;
+typedef class nb_tb_permission_fill;
+typedef class nb_tb_sr4;
 
 // ----------------------------------------------------------------------------
 // Environment with exact issue timing, op groups and hooks
@@ -104,7 +107,8 @@ class nb_tb_directed extends nb_tb_env;
     return test inside {"dr01_sb_refusal", "dr02_wake_race", "dr04_squash_commit",
                         "dr07_store_tlb", "dr09_same_cycle_resolve", "dr13_pair_complete",
                         "dr14_alloc_after_flush", "reset_first_cycle", "sr3_full_window",
-                        "sr5_mode_change"};
+                        "sr5_mode_change", "l1d_locked_inv", "l1d_permission_fill",
+                        "sr4_slow_device"};
   endfunction
 
   static task start(virtual nb_lsu_if vif, string test);
@@ -119,6 +123,9 @@ class nb_tb_directed extends nb_tb_env;
       "dr14_alloc_after_flush":  begin nb_tb_dr14 t = new(vif); directed = t; end
       "reset_first_cycle":       begin nb_tb_reset_first t = new(vif); directed = t; end
       "sr3_full_window":         begin nb_tb_sr3 t = new(vif); directed = t; end
+      "l1d_locked_inv":          begin nb_tb_locked_inv t = new(vif); directed = t; end
+      "l1d_permission_fill":     begin nb_tb_permission_fill t = new(vif); directed = t; end
+      "sr4_slow_device":         begin nb_tb_sr4 t = new(vif); directed = t; end
       default:                   begin nb_tb_sr5 t = new(vif); directed = t; end
     endcase
     directed.apb.drive_idle();
@@ -336,6 +343,7 @@ class nb_tb_directed extends nb_tb_env;
     golden  = new(gen.pagemap);
     tlb     = new(vif, cfg, gen.pagemap);
     l1d     = new(vif, cfg);
+    golden.device = l1d.device;
     rob     = new(vif, cfg, golden);
     rob.gen = gen;
     if (use_generator) begin
@@ -610,6 +618,7 @@ class nb_tb_directed extends nb_tb_env;
 
     errors = l1d.mem.compare(golden.mem, "memory");
     if (errors > 0) nb_tb_fail($sformatf("%0d memory bytes differ after the drain", errors));
+    l1d.final_check();
     if (order_check && halves.size() > 0)
       nb_tb_fail($sformatf("%0d committed store records never reached the L1D, first op %0d",
                            halves.size(), halves[0].index));
@@ -630,3 +639,4 @@ class nb_tb_directed extends nb_tb_env;
 endclass
 
 `include "directed/nb_tb_directed_tests.svh"
+`include "directed/nb_tb_directed_l1d.svh"
