@@ -444,8 +444,9 @@ module nb_lsu_port_chk #(
   // ========================================================================
   // Line lock
   // ========================================================================
-  // A locked read answered hit takes the lock, and it is held up to and
-  // including the cycle that answers the unlocking write of that line.
+  // A locked read answered hit takes the lock, and it is held up to the
+  // cycle that answers the unlocking write of that line. An invalidation
+  // deferred by the lock may be reported in that cycle, after the write.
   localparam LOCK_BOUND = 68;
 
   logic                  rp_d1_locked;
@@ -505,7 +506,7 @@ module nb_lsu_port_chk #(
   // reported and its unlocking write is done
   a_l1_no_inv_of_locked_line :
   assert property (disable iff (rst)
-        lock_valid && s_l1ev_inv_valid |-> s_l1ev_inv_line != lock_line);
+        lock_valid && !lock_unlock_answer && s_l1ev_inv_valid |-> s_l1ev_inv_line != lock_line);
 
   a_l1_no_inv_at_lock_grant :
   assert property (disable iff (rst)

@@ -126,6 +126,8 @@ class nb_tb_l1d;
   nb_tb_cfg             cfg;
   nb_tb_mem             mem;
   nb_tb_device          device;
+  nb_tb_coherence       coherence;
+  int                   hart;
 
   bit                   resident[bit [`NB_LINE_W-1:0]];
   bit                   writable[bit [`NB_LINE_W-1:0]];
@@ -135,13 +137,15 @@ class nb_tb_l1d;
   bit                   locked;
   bit [`NB_LINE_W-1:0]  locked_line;
   longint               locked_at;
-
-  // External invalidations waiting for the event port, and those held by the lock
-  bit [`NB_LINE_W-1:0]  inv_pending[$];
-  bit [`NB_LINE_W-1:0]  inv_deferred[$];
-  longint               inv_deferred_at[$];
   bit                   order_blocked;
   bit [`NB_LINE_W-1:0]  order_line;
+
+  // Invalidation on the event port this cycle, and those held back
+  longint               inv_cycle;
+  bit [`NB_LINE_W-1:0]  inv_line;
+  bit [`NB_LINE_W-1:0]  deferred[$];
+  longint               deferred_at[$];
+  bit [`NB_LINE_W-1:0]  waiting[$];
 
   // Load port request waiting for its tag, then reads waiting for the answer
   bit                   tag_wait[2];
@@ -170,21 +174,27 @@ class nb_tb_l1d;
     if (cfg.trace) $display("%0d: L1D %s", now, text);
   endfunction
 
-  function new(virtual nb_lsu_if vif, nb_tb_cfg cfg);
-    this.vif = vif;
-    this.cfg = cfg;
-    mem      = new();
-    device   = new();
+  // A single hart passes no shared memory and no coherence model
+  function new(virtual nb_lsu_if vif, nb_tb_cfg cfg, nb_tb_mem shared = null,
+               nb_tb_coherence coherence = null, int hart = 0);
+    this.vif       = vif;
+    this.cfg       = cfg;
+    this.coherence = coherence;
+    this.hart      = hart;
+    if (shared != null) mem = shared;
+    else mem = new();
+    device    = new();
+    inv_cycle = -1;
     for (int m = 0; m < MSHRS; m++) mshr[m] = new();
     reset();
+    if (coherence != null) coherence.attach(hart, this);
   endfunction
 
   // Contents and residency survive a reset, everything in flight does not. A reset drops the
   // lock, so the invalidations it held are performed.
   function void reset();
     for (int m = 0; m < MSHRS; m++) mshr[m].valid = 1'b0;
-    if (locked) release_lock();
-    locked        = 1'b0;
+    release_lock();
     order_blocked = 1'b0;
     tag_wait[0]   = 1'b0;
     tag_wait[1]   = 1'b0;
@@ -255,7 +265,7 @@ class nb_tb_l1d;
 
   function bit line_present(bit [`NB_LINE_W-1:0] line, longint requested);
     if (!resident.exists(line)) return 1'b0;
-    if (line inside {inv_pending}) return 1'b0;
+    if (line inside {waiting}) return 1'b0;
     if (last_inv.exists(line) && last_inv[line] >= requested) return 1'b0;
     return 1'b1;
   endfunction
@@ -308,71 +318,33 @@ class nb_tb_l1d;
   endfunction
 
   // ------------------------------------------------------------------------
-  // External invalidations
-  // ------------------------------------------------------------------------
-  // Queued here and reported on the event port in the cycle they take effect, one per cycle.
-  // The locked line keeps write permission, so its invalidation waits for the unlock.
-  function void external_invalidate(bit [`NB_LINE_W-1:0] line);
-    if (locked && line == locked_line) begin
-      if (!(line inside {inv_deferred})) begin
-        inv_deferred.push_back(line);
-        inv_deferred_at.push_back(now);
-        deferrals++;
-        note($sformatf("invalidation of locked line %h deferred", line));
-      end
-      return;
-    end
-    if (line inside {inv_pending} || !resident.exists(line)) return;
-    inv_pending.push_back(line);
-  endfunction
-
-  // No invalidation of the line is waiting or held
-  function bit invalidated(bit [`NB_LINE_W-1:0] line);
-    return !(line inside {inv_pending}) && !(line inside {inv_deferred});
-  endfunction
-
-  function bit holds_lock(bit [`NB_LINE_W-1:0] line);
-    return locked && locked_line == line;
-  endfunction
-
-  function void release_lock();
-    locked = 1'b0;
-    foreach (inv_deferred[i]) begin
-      if (now - inv_deferred_at[i] > longest_deferral) longest_deferral = now - inv_deferred_at[i];
-      if (!(inv_deferred[i] inside {inv_pending}) && resident.exists(inv_deferred[i]))
-        inv_pending.push_back(inv_deferred[i]);
-    end
-    inv_deferred.delete();
-    inv_deferred_at.delete();
-  endfunction
-
-  // ------------------------------------------------------------------------
   // Events of the cycle
   // ------------------------------------------------------------------------
-  function void events(longint cycle);
-    int                  best;
-    bit [`NB_LINE_W-1:0] candidates[$];
-    bit [`NB_LINE_W-1:0] line;
-
+  function void begin_cycle(longint cycle);
+    now                   = cycle;
     vif.s_l1ev_fill_valid = 1'b0;
     vif.s_l1ev_fill_line  = {$urandom(), $urandom()};
     vif.s_l1ev_fill_mshr  = $urandom();
     vif.s_l1ev_inv_valid  = 1'b0;
     vif.s_l1ev_inv_line   = {$urandom(), $urandom()};
+  endfunction
 
-    // Random invalidations, now and then aimed at the locked line
+  // A line invalidated this cycle is filled no earlier than the next one
+  function void events(longint cycle);
+    int                  best;
+    bit [`NB_LINE_W-1:0] candidates[$];
+    bit [`NB_LINE_W-1:0] line;
+
+    // Random invalidations of the locked line are held by the lock
     if (locked && $urandom_range(999) < LOCKED_INV_SCALE * cfg.l1_inv_per_mille)
       external_invalidate(locked_line);
-    if ($urandom_range(999) < cfg.l1_inv_per_mille) begin
-      foreach (resident[l]) if (mshr_of(l) < 0) candidates.push_back(l);
-      if (candidates.size() > 0) external_invalidate(candidates[$urandom_range(candidates.size() - 1)]);
-    end
 
     // One fill, the most overdue first, never ahead of an invalidation of its line
     best = -1;
     for (int m = 0; m < MSHRS; m++)
       if (mshr[m].valid && !mshr[m].filled && mshr[m].fill_at <= cycle &&
-          (mshr[m].uncached || !(mshr[m].line inside {inv_pending})) &&
+          !(inv_cycle == cycle && mshr[m].line == inv_line) &&
+          (mshr[m].uncached || !(mshr[m].line inside {waiting})) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
       if (mshr[best].last_refusal >= cycle)
@@ -394,18 +366,78 @@ class nb_tb_l1d;
       end
     end
 
-    // One invalidation takes effect, the oldest waiting
-    if (inv_pending.size() > 0) begin
-      line = inv_pending.pop_front();
-      if (holds_lock(line)) nb_tb_fail($sformatf("L1D model: invalidation of locked line %h", line));
-      resident.delete(line);
-      writable.delete(line);
-      last_inv[line]       = cycle;
-      vif.s_l1ev_inv_valid = 1'b1;
-      vif.s_l1ev_inv_line  = line;
-      invalidations++;
-      note($sformatf("invalidate line %h", line));
+    // One invalidation, a held-back one first, else a random line that is neither locked nor
+    // being filled
+    if (inv_cycle == cycle) return;
+    if (waiting.size() > 0) begin
+      invalidate_now(waiting.pop_front());
+      return;
     end
+    if ($urandom_range(999) < cfg.l1_inv_per_mille) begin
+      foreach (resident[l])
+        if (!(locked && l == locked_line) && mshr_of(l) < 0 &&
+            !(vif.s_l1ev_fill_valid && vif.s_l1ev_fill_line == l))
+          candidates.push_back(l);
+      if (candidates.size() > 0) begin
+        line = candidates[$urandom_range(candidates.size() - 1)];
+        external_invalidate(line);
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Invalidation entry point, for random and coherence invalidations
+  // ------------------------------------------------------------------------
+  function bit holds(bit [`NB_LINE_W-1:0] line);
+    return resident.exists(line) || mshr_of(line) >= 0;
+  endfunction
+
+  function bit holds_lock(bit [`NB_LINE_W-1:0] line);
+    return locked && locked_line == line;
+  endfunction
+
+  // No invalidation of the line is waiting or held
+  function bit invalidated(bit [`NB_LINE_W-1:0] line);
+    return !(line inside {waiting}) && !(line inside {deferred});
+  endfunction
+
+  function bit can_invalidate_now(bit [`NB_LINE_W-1:0] line);
+    return inv_cycle != now && !(locked && line == locked_line);
+  endfunction
+
+  // A locked line waits for its unlock, and a second invalidation in one cycle for the next
+  // free cycle
+  function void external_invalidate(bit [`NB_LINE_W-1:0] line);
+    if (locked && line == locked_line) begin
+      if (line inside {deferred}) return;
+      deferred.push_back(line);
+      deferred_at.push_back(now);
+      deferrals++;
+      note($sformatf("invalidation of locked line %h deferred", line));
+    end else if (inv_cycle == now) begin
+      if (!(line inside {waiting})) waiting.push_back(line);
+    end else invalidate_now(line);
+  endfunction
+
+  function void invalidate_now(bit [`NB_LINE_W-1:0] line);
+    if (holds_lock(line)) nb_tb_fail($sformatf("L1D model: invalidation of locked line %h", line));
+    resident.delete(line);
+    writable.delete(line);
+    last_inv[line]       = now;
+    inv_cycle            = now;
+    inv_line             = line;
+    vif.s_l1ev_inv_valid = 1'b1;
+    vif.s_l1ev_inv_line  = line;
+    invalidations++;
+    note($sformatf("invalidate line %h", line));
+  endfunction
+
+  function void release_lock();
+    locked = 1'b0;
+    foreach (deferred_at[i])
+      if (now - deferred_at[i] > longest_deferral) longest_deferral = now - deferred_at[i];
+    deferred_at.delete();
+    while (deferred.size() > 0) waiting.push_back(deferred.pop_front());
   endfunction
 
   // ------------------------------------------------------------------------
@@ -428,7 +460,11 @@ class nb_tb_l1d;
     else if (write.unlock && locked && write.line == locked_line) code = `NB_WRESP_DONE;
     else if (write.mask == '0) code = `NB_WRESP_DONE;
     else if (write.ordered && order_blocked && write.line != order_line) code = `NB_WRESP_ORDER;
-    else if (line_present(write.line, write.requested) && writable.exists(write.line))
+    else if (coherence != null && coherence.locked_elsewhere(hart, write.line)) begin
+      m = miss(write.line, cycle, 1'b1);
+      code = (m < 0) ? `NB_WRESP_BUSY : `NB_WRESP_MISS;
+      if (m < 0) m = $urandom();
+    end else if (line_present(write.line, write.requested) && writable.exists(write.line))
       code = `NB_WRESP_DONE;
     else begin
       m = miss(write.line, cycle, 1'b1);
@@ -452,6 +488,8 @@ class nb_tb_l1d;
     if (code == `NB_WRESP_DONE) begin
       for (int j = 0; j < 64; j++)
         if (write.mask[j]) mem.write({write.line, 6'(j)}, write.data[8*j+:8]);
+      if (coherence != null && !write.uncached && write.mask != '0)
+        coherence.performed_write(hart, write.line);
     end else refusals++;
 
     vif.m_l1wr_resp_valid = 1'b1;
@@ -517,6 +555,11 @@ class nb_tb_l1d;
     end
 
     if ($urandom_range(99) < cfg.l1_retry_pct) begin
+      code = `NB_RESP_RETRY;
+      return;
+    end
+    if (read.kind == `NB_RKIND_LOCKED && coherence != null &&
+        coherence.locked_elsewhere(hart, line)) begin
       code = `NB_RESP_RETRY;
       return;
     end
@@ -589,7 +632,7 @@ class nb_tb_l1d;
   // Answers and events at the start of a cycle
   // ------------------------------------------------------------------------
   function void drive(longint cycle);
-    now = cycle;
+    begin_cycle(cycle);
     events(cycle);
     write_response(cycle);
     read_response(cycle);
@@ -668,14 +711,13 @@ class nb_tb_l1d;
     device.final_check();
     if (locked) nb_tb_fail($sformatf("line %h is still locked at the end, since cycle %0d",
                                      locked_line, locked_at));
-    if (inv_pending.size() > 0 || inv_deferred.size() > 0)
-      nb_tb_fail($sformatf("%0d invalidations never reported", inv_pending.size() +
-                           inv_deferred.size()));
+    if (waiting.size() > 0 || deferred.size() > 0)
+      nb_tb_fail($sformatf("%0d invalidations never reported", waiting.size() + deferred.size()));
   endfunction
 
   function bit idle();
     return reads.size() == 0 && writes.size() == 0 && rp_wait == null && !tag_wait[0] &&
-           !tag_wait[1] && inv_pending.size() == 0;
+           !tag_wait[1] && waiting.size() == 0;
   endfunction
 
 endclass
