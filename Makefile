@@ -50,6 +50,13 @@ TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all
               litmus_lb.rvwmo.54 litmus_lb.tso.55 litmus_corr.rvwmo.56 litmus_corr.tso.57 \
               litmus_2+2w.rvwmo.58 litmus_2+2w.tso.59 litmus_iriw.rvwmo.60 litmus_iriw.tso.61
 
+# Two harts: directed review cases and the specification's corner cases
+TOP_TESTS  += dr03_fence_tso.rvwmo.71 dr03_fence_tso.tso.72 dr05_tso_mp.tso.73 \
+              dr05_tso_mp.rvwmo.74 dr06_sc_timeout.rvwmo.75 dr06_sc_timeout.tso.76 \
+              sr2_spin.rvwmo.77 sr2_spin.tso.78 cross_inv.rvwmo.79 cross_inv.tso.80 \
+              compare_inv_flush.rvwmo.81 compare_inv_flush.tso.82 write_restore.rvwmo.83 \
+              write_restore.tso.84 pred_flushed.rvwmo.85 pred_flushed.tso.86
+
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
 

@@ -55,6 +55,8 @@ class nb_tb_rob;
   longint           split_flush_at;
   bit               flush_sent;
   longint           flush_cycle;
+  bit               forced_flush;
+  bit [7:0]         forced_flush_tag;
   longint           removed_at[bit [7:0]];
 
   // Ports
@@ -512,6 +514,16 @@ class nb_tb_rob;
     if (trap_now) begin
       if (window.size() > 0) flush(trap_tag + 1);
       return;
+    end
+
+    // A flush asked for by a directed test, never at the head
+    if (forced_flush) begin
+      forced_flush = 1'b0;
+      if (squash_inst == null && position(forced_flush_tag) > 0) begin
+        branch_flushes++;
+        flush(forced_flush_tag);
+        return;
+      end
     end
 
     // A squashed load on a wrong path goes with the wrong-path flush

@@ -194,7 +194,10 @@ module tb;
     lsu_if.rst = 1'b1;
     env = new(lsu_if);
     env.apb.drive_idle();
-    if (nb_tb_system::owns(test)) begin
+    if (nb_tb_mp_directed::owns(test)) begin
+      hart1_on = 1'b1;
+      nb_tb_mp_directed::start(lsu_if, lsu_if1, test);
+    end else if (nb_tb_system::owns(test)) begin
       hart1_on = 1'b1;
       system   = new(lsu_if, lsu_if1);
       system.run(test);

@@ -640,3 +640,4 @@ endclass
 
 `include "directed/nb_tb_directed_tests.svh"
 `include "directed/nb_tb_directed_l1d.svh"
+`include "directed/nb_tb_directed_mp.svh"
