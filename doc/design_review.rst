@@ -42,7 +42,7 @@ The findings of the first review are listed below.
      - RVWMO ``sd A; fence.tso; sd F``: the barrier reaches the SB ahead of A, so F can drain first.
      - Ordering violation
      - FENCE.TSO takes an SQ entry and becomes the SB barrier when the SQ moves it there, in order with the stores.
-     - ``unit.store_buffer`` (barrier case), model ``lsu_replay``. The two-hart test is not yet written.
+     - ``top.dr03_fence_tso.rvwmo`` and ``.tso`` (graph and per-poll values), ``unit.store_buffer`` (barrier case), model ``lsu_replay``
    * - DR-04
      - A mismatching load and a younger store of its stale value are both counted commit-ready before the squash.
      - Data corruption
@@ -52,12 +52,12 @@ The findings of the first review are listed below.
      - TSO MP: the invalidation of B is reported after the fill of A, so the ordering check sees B's bucket unchanged.
      - Ordering violation
      - L1D rule: an invalidation is reported in the cycle it takes effect, ahead of later fills, responses and acknowledges.
-     - Testbench L1D model assertion. The two-hart MP litmus run is not yet written.
+     - Testbench L1D model, ``top.dr05_tso_mp.tso`` and ``.rvwmo`` (300 rounds with residency, fill delay and invalidation rate drawn per round)
    * - DR-06
      - An SC after the LR lock timed out, before the remote store's invalidation arrives, succeeds and loses the remote update.
      - Data corruption
      - The reservation is cleared in the cycle the timeout unlock is sent.
-     - ``unit.store_buffer`` (head case), model ``lsu_pipe``. The two-hart test is not yet written.
+     - ``top.dr06_sc_timeout.rvwmo`` and ``.tso``, ``unit.store_buffer`` (head case), model ``lsu_pipe``
    * - DR-07
      - A store that misses the DTLB never resolves. A split store is resolved after its first half, and a younger load to the second line commits stale bytes.
      - Hang, data corruption
@@ -119,7 +119,7 @@ The second review of the plan found the cases below.
      - A hart spinning on LR keeps its line locked, and the lock holder never gets write permission.
      - Hang
      - An LR or AMO first unlocks any held line, and the L1D performs deferred invalidations before granting a new lock.
-     - Model ``lsu_pipe``, ``unit.store_buffer`` (head case). The two-hart spin test is not yet written.
+     - ``top.sr2_spin.rvwmo`` and ``.tso``, model ``lsu_pipe``, ``unit.store_buffer`` (head case)
    * - SR-3
      - With a full window, a flush after the youngest op names the head tag and removes every op.
      - Hang
@@ -129,7 +129,7 @@ The second review of the plan found the cases below.
      - A slow uncached read answered miss is repeated and reads the device twice.
      - Data loss, hang
      - An uncached read is performed once. The L1D keeps the data under the MSHR, and the repeated request collects it.
-     - Interface rule and head engine (``unit.store_buffer``). The testbench L1D does not yet model a slow device.
+     - ``top.sr4_slow_device.rvwmo`` and ``.tso`` (the testbench device returns a new value on every read), ``unit.store_buffer``
    * - SR-5
      - A pending mode change never takes effect under steady traffic.
      - Hang
@@ -156,7 +156,7 @@ The protocol models found the cases below, each a counterexample to an earlier f
      - TSO, no-unresolved-store with no-recent-miss: a line gains write permission without a fill event, so the fill epoch misses an incoming edge and a forbidden outcome commits.
      - Ordering violation
      - Every gain of write permission is reported as a fill, and granting it invalidates every other copy.
-     - Model ``lsu_replay`` (SC order program). The testbench L1D does not yet report permission gains.
+     - Model ``lsu_replay`` (SC order program), ``top.l1d_permission_fill.rvwmo`` and ``.tso``
    * - MF-2
      - TSO, two SB entries for line A: the older is refused for a miss, and after the fill the L1D takes the younger as the refused line sent again, so the older value is left in memory.
      - Data corruption
