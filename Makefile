@@ -41,7 +41,11 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               load_to_use.rvwmo.91 load_to_use.tso.92 throughput.rvwmo.93 \
               replay_b2b.rvwmo.95 replay_b2b.tso.96 replay_miss.rvwmo.99 replay_miss.tso.100 \
               replay_flush.rvwmo.101 replay_flush.tso.102 \
-              io_atomic.rvwmo.51 io_atomic.tso.52
+              io_atomic.rvwmo.51 io_atomic.tso.52 \
+              l1d_locked_inv.rvwmo.61 l1d_locked_inv.tso.62 l1d_permission_fill.rvwmo.63 \
+              l1d_permission_fill.tso.64 sr4_slow_device.rvwmo.65 sr4_slow_device.tso.66 \
+              random_nrm.rvwmo.67 random_nrm.tso.68 random_no_reorder.rvwmo.69 \
+              random_replay_all.tso.69
 
 # Top-level tests listed as known issues, kept out of the coverage runs until they pass
 TOP_OPEN_TESTS := replay_port.rvwmo.94 replay_younger.rvwmo.97 replay_younger.tso.98
@@ -60,6 +64,13 @@ TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all
               litmus_mp.rvwmo.50 litmus_mp.tso.51 litmus_sb.rvwmo.52 litmus_sb.tso.53 \
               litmus_lb.rvwmo.54 litmus_lb.tso.55 litmus_corr.rvwmo.56 litmus_corr.tso.57 \
               litmus_2+2w.rvwmo.58 litmus_2+2w.tso.59 litmus_iriw.rvwmo.60 litmus_iriw.tso.61
+
+# Two harts: directed review cases and the specification's corner cases
+TOP_TESTS  += dr03_fence_tso.rvwmo.71 dr03_fence_tso.tso.72 dr05_tso_mp.tso.73 \
+              dr05_tso_mp.rvwmo.74 dr06_sc_timeout.rvwmo.75 dr06_sc_timeout.tso.76 \
+              sr2_spin.rvwmo.77 sr2_spin.tso.78 cross_inv.rvwmo.79 cross_inv.tso.80 \
+              compare_inv_flush.rvwmo.81 compare_inv_flush.tso.82 write_restore.rvwmo.83 \
+              write_restore.tso.84 pred_flushed.rvwmo.85 pred_flushed.tso.86
 
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48

@@ -262,6 +262,10 @@ class nb_tb_board;
 
     op = inst.op;
     committed++;
+
+    // A device read returns the device's own value, which no store wrote, and the hart's
+    // reference checks it
+    if (op.io && op.kind == `NB_OP_LOAD) return;
     if (op.kind == `NB_OP_FENCE) begin
       void'(graph.fence(hart, op.func[7:4], op.func[3:0]));
       return;

@@ -12,6 +12,7 @@ class nb_tb_mshr;
   longint               last_refusal;
   bit                   uncached;
   bit                   for_write;
+  bit                   upgrade;
   bit                   filled;
   bit [`NB_PA_W-1:0]    address;
   bit [127:0]           data;
@@ -43,13 +44,88 @@ class nb_tb_write;
   bit                   uncached;
 endclass
 
+// ----------------------------------------------------------------------------
+// Slow uncached device, a new value on every read
+// ----------------------------------------------------------------------------
+class nb_tb_device;
+
+  localparam int FIFO_DEPTH  = 16;
+  localparam int LATENCY_MIN = 4;
+  localparam int LATENCY_MAX = 60;
+
+  bit [127:0]          fifo[$];
+
+  // Reads not yet matched to a committed IO load, oldest first
+  bit [`NB_PA_W-1:0]   served_address[$];
+  bit [127:0]          served_data[$];
+
+  int                  reads;
+  int                  collected;
+
+  function new();
+    reset();
+  endfunction
+
+  // Reads of accesses lost to a reset are repeated after it
+  function void reset();
+    served_address.delete();
+    served_data.delete();
+  endfunction
+
+  function int latency();
+    return $urandom_range(LATENCY_MAX, LATENCY_MIN);
+  endfunction
+
+  function bit [127:0] read(bit [`NB_PA_W-1:0] address);
+    bit [127:0] value;
+    while (fifo.size() < FIFO_DEPTH) fifo.push_back({$urandom(), $urandom(), $urandom(), $urandom()});
+    value = fifo.pop_front();
+    served_address.push_back(address);
+    served_data.push_back(value);
+    reads++;
+    return value;
+  endfunction
+
+  // Raw bytes of the committed IO load, from its own device read
+  function bit [63:0] collect(bit [`NB_PA_W-1:0] address, int bytes);
+    bit [127:0] window;
+    bit [63:0]  value;
+    value = '0;
+    if (served_address.size() == 0) begin
+      nb_tb_fail($sformatf("IO load at PA %h committed without a device read", address));
+      return value;
+    end
+    if (served_address[0] != address)
+      nb_tb_fail($sformatf("IO load at PA %h committed, the next device read was at %h", address,
+                           served_address[0]));
+    window = served_data[0];
+    void'(served_address.pop_front());
+    void'(served_data.pop_front());
+    collected++;
+    for (int i = 0; i < bytes; i++) value[8*i+:8] = window[8*(address[2:0]+i)+:8];
+    return value;
+  endfunction
+
+  function void final_check();
+    if (served_address.size() > 0)
+      nb_tb_fail($sformatf("%0d device reads more than committed IO loads, first at PA %h",
+                           served_address.size(), served_address[0]));
+  endfunction
+
+endclass
+
 class nb_tb_l1d;
 
   localparam int MSHRS = 1 << `NB_MSHR_W;
 
+  // A locked line is picked for invalidation at this multiple of the random rate, so that
+  // deferrals happen in short runs as well
+  localparam int LOCKED_INV_SCALE = 4;
+
   virtual nb_lsu_if     vif;
   nb_tb_cfg             cfg;
   nb_tb_mem             mem;
+  nb_tb_device          device;
   nb_tb_coherence       coherence;
   int                   hart;
 
@@ -60,6 +136,7 @@ class nb_tb_l1d;
 
   bit                   locked;
   bit [`NB_LINE_W-1:0]  locked_line;
+  longint               locked_at;
   bit                   order_blocked;
   bit [`NB_LINE_W-1:0]  order_line;
 
@@ -67,6 +144,7 @@ class nb_tb_l1d;
   longint               inv_cycle;
   bit [`NB_LINE_W-1:0]  inv_line;
   bit [`NB_LINE_W-1:0]  deferred[$];
+  longint               deferred_at[$];
   bit [`NB_LINE_W-1:0]  waiting[$];
 
   // Load port request waiting for its tag, then reads waiting for the answer
@@ -84,7 +162,11 @@ class nb_tb_l1d;
   int                   refusals;
   int                   invalidations;
   int                   fills;
-  int                   device_reads;
+  int                   permission_fills;
+  int                   device_fills;
+  int                   deferrals;
+  int                   longest_deferral;
+  int                   locks;
 
   longint               now;
 
@@ -101,13 +183,15 @@ class nb_tb_l1d;
     this.hart      = hart;
     if (shared != null) mem = shared;
     else mem = new();
+    device    = new();
     inv_cycle = -1;
     for (int m = 0; m < MSHRS; m++) mshr[m] = new();
     reset();
     if (coherence != null) coherence.attach(hart, this);
   endfunction
 
-  // Contents and residency survive a reset, everything in flight does not
+  // Contents and residency survive a reset, everything in flight does not. A reset drops the
+  // lock, so the invalidations it held are performed.
   function void reset();
     for (int m = 0; m < MSHRS; m++) mshr[m].valid = 1'b0;
     release_lock();
@@ -117,6 +201,7 @@ class nb_tb_l1d;
     rp_wait       = null;
     reads.delete();
     writes.delete();
+    device.reset();
   endfunction
 
   function void warm(bit [`NB_PA_W-1:0] address);
@@ -180,6 +265,7 @@ class nb_tb_l1d;
 
   function bit line_present(bit [`NB_LINE_W-1:0] line, longint requested);
     if (!resident.exists(line)) return 1'b0;
+    if (line inside {waiting}) return 1'b0;
     if (last_inv.exists(line) && last_inv[line] >= requested) return 1'b0;
     return 1'b1;
   endfunction
@@ -220,9 +306,12 @@ class nb_tb_l1d;
       mshr[m].line      = line;
       mshr[m].uncached  = 1'b0;
       mshr[m].for_write = 1'b0;
+      mshr[m].upgrade   = 1'b0;
       mshr[m].filled    = 1'b0;
       mshr[m].fill_at   = 0;
     end
+    if (for_write && !mshr[m].for_write && resident.exists(line) && !writable.exists(line))
+      mshr[m].upgrade = 1'b1;
     mshr[m].for_write |= for_write;
     schedule_fill(m, cycle);
     return m;
@@ -246,11 +335,16 @@ class nb_tb_l1d;
     bit [`NB_LINE_W-1:0] candidates[$];
     bit [`NB_LINE_W-1:0] line;
 
-    // One fill, the most overdue first
+    // Random invalidations of the locked line are held by the lock
+    if (locked && $urandom_range(999) < LOCKED_INV_SCALE * cfg.l1_inv_per_mille)
+      external_invalidate(locked_line);
+
+    // One fill, the most overdue first, never ahead of an invalidation of its line
     best = -1;
     for (int m = 0; m < MSHRS; m++)
       if (mshr[m].valid && !mshr[m].filled && mshr[m].fill_at <= cycle &&
           !(inv_cycle == cycle && mshr[m].line == inv_line) &&
+          (mshr[m].uncached || !(mshr[m].line inside {waiting})) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
       if (mshr[best].last_refusal >= cycle)
@@ -259,9 +353,13 @@ class nb_tb_l1d;
       vif.s_l1ev_fill_line  = mshr[best].line;
       vif.s_l1ev_fill_mshr  = best;
       fills++;
-      note($sformatf("fill line %h MSHR %0d", mshr[best].line, best));
-      if (mshr[best].uncached) mshr[best].filled = 1'b1;
-      else begin
+      note($sformatf("fill line %h MSHR %0d%s", mshr[best].line, best,
+                     nb_tb_pick(mshr[best].upgrade, ", write permission", "")));
+      if (mshr[best].uncached) begin
+        mshr[best].filled = 1'b1;
+        device_fills++;
+      end else begin
+        if (mshr[best].upgrade) permission_fills++;
         resident[mshr[best].line] = 1'b1;
         if (mshr[best].for_write || $urandom_range(1)) writable[mshr[best].line] = 1'b1;
         mshr[best].valid = 1'b0;
@@ -294,6 +392,15 @@ class nb_tb_l1d;
     return resident.exists(line) || mshr_of(line) >= 0;
   endfunction
 
+  function bit holds_lock(bit [`NB_LINE_W-1:0] line);
+    return locked && locked_line == line;
+  endfunction
+
+  // No invalidation of the line is waiting or held
+  function bit invalidated(bit [`NB_LINE_W-1:0] line);
+    return !(line inside {waiting}) && !(line inside {deferred});
+  endfunction
+
   function bit can_invalidate_now(bit [`NB_LINE_W-1:0] line);
     return inv_cycle != now && !(locked && line == locked_line);
   endfunction
@@ -301,12 +408,19 @@ class nb_tb_l1d;
   // A locked line waits for its unlock, and a second invalidation in one cycle for the next
   // free cycle
   function void external_invalidate(bit [`NB_LINE_W-1:0] line);
-    if (locked && line == locked_line) deferred.push_back(line);
-    else if (inv_cycle == now) waiting.push_back(line);
-    else invalidate_now(line);
+    if (locked && line == locked_line) begin
+      if (line inside {deferred}) return;
+      deferred.push_back(line);
+      deferred_at.push_back(now);
+      deferrals++;
+      note($sformatf("invalidation of locked line %h deferred", line));
+    end else if (inv_cycle == now) begin
+      if (!(line inside {waiting})) waiting.push_back(line);
+    end else invalidate_now(line);
   endfunction
 
   function void invalidate_now(bit [`NB_LINE_W-1:0] line);
+    if (holds_lock(line)) nb_tb_fail($sformatf("L1D model: invalidation of locked line %h", line));
     resident.delete(line);
     writable.delete(line);
     last_inv[line]       = now;
@@ -320,6 +434,9 @@ class nb_tb_l1d;
 
   function void release_lock();
     locked = 1'b0;
+    foreach (deferred_at[i])
+      if (now - deferred_at[i] > longest_deferral) longest_deferral = now - deferred_at[i];
+    deferred_at.delete();
     while (deferred.size() > 0) waiting.push_back(deferred.pop_front());
   endfunction
 
@@ -412,28 +529,28 @@ class nb_tb_l1d;
         mshr[m].valid = 1'b0;
         return;
       end
+      // A slow access is answered miss and its data kept under the MSHR until collected
       if ($urandom_range(99) < cfg.l1_uncached_miss_pct) begin
         m = mshr_free();
         if (m < 0) begin
           code = `NB_RESP_RETRY;
           return;
         end
-        device_reads++;
-        mshr[m].valid    = 1'b1;
-        mshr[m].uncached = 1'b1;
-        mshr[m].filled   = 1'b0;
-        mshr[m].line     = line;
-        mshr[m].address  = read.address;
-        mshr[m].data     = read.data;
-        mshr[m].fill_at  = 0;
-        schedule_fill(m, cycle);
+        mshr[m].valid        = 1'b1;
+        mshr[m].uncached     = 1'b1;
+        mshr[m].upgrade      = 1'b0;
+        mshr[m].filled       = 1'b0;
+        mshr[m].line         = line;
+        mshr[m].address      = read.address;
+        mshr[m].data         = device.read(read.address);
+        mshr[m].last_refusal = cycle;
+        mshr[m].fill_at      = read.requested + device.latency();
         code = `NB_RESP_MISS;
         id   = m;
         return;
       end
-      device_reads++;
       code = `NB_RESP_HIT;
-      data = read.data;
+      data = device.read(read.address);
       return;
     end
 
@@ -458,6 +575,8 @@ class nb_tb_l1d;
           nb_tb_fail($sformatf("L1D: second lock while %h is locked", locked_line));
         locked      = 1'b1;
         locked_line = line;
+        locked_at   = cycle;
+        locks++;
       end
       return;
     end
@@ -586,6 +705,14 @@ class nb_tb_l1d;
       write.uncached  = vif.m_l1wr_req_uncached;
       writes.push_back(write);
     end
+  endfunction
+
+  function void final_check();
+    device.final_check();
+    if (locked) nb_tb_fail($sformatf("line %h is still locked at the end, since cycle %0d",
+                                     locked_line, locked_at));
+    if (waiting.size() > 0 || deferred.size() > 0)
+      nb_tb_fail($sformatf("%0d invalidations never reported", waiting.size() + deferred.size()));
   endfunction
 
   function bit idle();

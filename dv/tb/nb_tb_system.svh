@@ -206,6 +206,7 @@ class nb_tb_system;
       env.golden = new(pagemap);
       env.tlb    = new(vifs[h], env.cfg, pagemap);
       env.l1d    = new(vifs[h], env.cfg, coherence.mem, coherence, h);
+      env.golden.device = env.l1d.device;
       env.rob    = new(vifs[h], env.cfg, env.golden);
       env.rob.board = sink;
       env.rob.hart  = h;

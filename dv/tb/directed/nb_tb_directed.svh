@@ -34,6 +34,9 @@ typedef class nb_tb_sr3;
 typedef class nb_tb_sr5;
 typedef class nb_tb_target_tests;
 typedef class nb_tb_io_atomic;
+typedef class nb_tb_locked_inv;
+typedef class nb_tb_permission_fill;
+typedef class nb_tb_sr4;
 
 // ----------------------------------------------------------------------------
 // Environment with exact issue timing, op groups and hooks
@@ -106,7 +109,8 @@ class nb_tb_directed extends nb_tb_env;
     return test inside {"dr01_sb_refusal", "dr02_wake_race", "dr04_squash_commit",
                         "dr07_store_tlb", "dr09_same_cycle_resolve", "dr13_pair_complete",
                         "dr14_alloc_after_flush", "reset_first_cycle", "sr3_full_window",
-                        "sr5_mode_change", "io_atomic"} || nb_tb_target_tests::owns(test);
+                        "sr5_mode_change", "io_atomic", "l1d_locked_inv",
+                        "l1d_permission_fill", "sr4_slow_device"} || nb_tb_target_tests::owns(test);
   endfunction
 
   static task start(virtual nb_lsu_if vif, string test);
@@ -123,6 +127,9 @@ class nb_tb_directed extends nb_tb_env;
       "reset_first_cycle":       begin nb_tb_reset_first t = new(vif); directed = t; end
       "sr3_full_window":         begin nb_tb_sr3 t = new(vif); directed = t; end
       "io_atomic":               begin nb_tb_io_atomic t = new(vif); directed = t; end
+      "l1d_locked_inv":          begin nb_tb_locked_inv t = new(vif); directed = t; end
+      "l1d_permission_fill":     begin nb_tb_permission_fill t = new(vif); directed = t; end
+      "sr4_slow_device":         begin nb_tb_sr4 t = new(vif); directed = t; end
       default:                   begin nb_tb_sr5 t = new(vif); directed = t; end
     endcase
     directed.apb.drive_idle();
@@ -340,6 +347,7 @@ class nb_tb_directed extends nb_tb_env;
     golden  = new(gen.pagemap);
     tlb     = new(vif, cfg, gen.pagemap);
     l1d     = new(vif, cfg);
+    golden.device = l1d.device;
     rob     = new(vif, cfg, golden);
     rob.gen = gen;
     if (use_generator) begin
@@ -614,6 +622,7 @@ class nb_tb_directed extends nb_tb_env;
 
     errors = l1d.mem.compare(golden.mem, "memory");
     if (errors > 0) nb_tb_fail($sformatf("%0d memory bytes differ after the drain", errors));
+    l1d.final_check();
     if (order_check && halves.size() > 0)
       nb_tb_fail($sformatf("%0d committed store records never reached the L1D, first op %0d",
                            halves.size(), halves[0].index));
@@ -634,3 +643,5 @@ class nb_tb_directed extends nb_tb_env;
 endclass
 
 `include "directed/nb_tb_directed_tests.svh"
+`include "directed/nb_tb_directed_l1d.svh"
+`include "directed/nb_tb_directed_mp.svh"
