@@ -32,6 +32,7 @@ typedef class nb_tb_dr14;
 typedef class nb_tb_reset_first;
 typedef class nb_tb_sr3;
 typedef class nb_tb_sr5;
+typedef class nb_tb_head_tests;
 typedef class nb_tb_target_tests;
 
 // ----------------------------------------------------------------------------
@@ -105,12 +106,14 @@ class nb_tb_directed extends nb_tb_env;
     return test inside {"dr01_sb_refusal", "dr02_wake_race", "dr04_squash_commit",
                         "dr07_store_tlb", "dr09_same_cycle_resolve", "dr13_pair_complete",
                         "dr14_alloc_after_flush", "reset_first_cycle", "sr3_full_window",
-                        "sr5_mode_change"} || nb_tb_target_tests::owns(test);
+                        "sr5_mode_change"} || nb_tb_target_tests::owns(test) ||
+           nb_tb_head_tests::owns(test);
   endfunction
 
   static task start(virtual nb_lsu_if vif, string test);
     nb_tb_directed directed;
     if (nb_tb_target_tests::owns(test)) directed = nb_tb_target_tests::create(vif, test);
+    else if (nb_tb_head_tests::owns(test)) directed = nb_tb_head_tests::create(vif, test);
     else case (test)
       "dr01_sb_refusal":         begin nb_tb_dr01 t = new(vif); directed = t; end
       "dr02_wake_race":          begin nb_tb_dr02 t = new(vif); directed = t; end
@@ -632,3 +635,4 @@ class nb_tb_directed extends nb_tb_env;
 endclass
 
 `include "directed/nb_tb_directed_tests.svh"
+`include "directed/nb_tb_directed_head.svh"
