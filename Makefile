@@ -38,10 +38,14 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39 \
               load_to_use.rvwmo.91 load_to_use.tso.92 throughput.rvwmo.93 \
               replay_b2b.rvwmo.95 replay_b2b.tso.96 replay_miss.rvwmo.99 replay_miss.tso.100 \
-              replay_flush.rvwmo.101 replay_flush.tso.102
+              replay_flush.rvwmo.101 replay_flush.tso.102 \
+              head_ops.rvwmo.121 head_ops.tso.122 head_faults.rvwmo.125 head_faults.tso.126 \
+              head_flush.rvwmo.129 head_flush.tso.130 head_regs.rvwmo.131 head_regs.tso.132
 
 # Top-level tests listed as known issues, kept out of the coverage runs until they pass
-TOP_OPEN_TESTS := replay_port.rvwmo.94 replay_younger.rvwmo.97 replay_younger.tso.98
+TOP_OPEN_TESTS := replay_port.rvwmo.94 replay_younger.rvwmo.97 replay_younger.tso.98 \
+              head_reservation.rvwmo.123 head_reservation.tso.124 head_io_atomic.rvwmo.127 \
+              head_io_atomic.tso.128
 
 # Program traces through the LSU, then the replay-rate target on each program
 PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \

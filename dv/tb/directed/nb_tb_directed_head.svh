@@ -1238,6 +1238,7 @@ endclass
 class nb_tb_head_flush extends nb_tb_head_base;
 
   localparam int SWEEP    = 26;
+  localparam int START    = 10;
   localparam int KIND_LR  = 0;
   localparam int KIND_AMO = 1;
   localparam int KIND_IO  = 2;
@@ -1248,8 +1249,6 @@ class nb_tb_head_flush extends nb_tb_head_base;
   int     young_of[$];
   int     io_of[$];
   longint sent[$];
-  bit     armed;
-  int     amo_value;
 
   function new(virtual nb_lsu_if vif);
     super.new(vif);
@@ -1264,8 +1263,8 @@ class nb_tb_head_flush extends nb_tb_head_base;
     for (int k = KIND_LR; k <= KIND_IO; k++)
       for (int d = 0; d <= SWEEP; d++) begin
         line = fresh_line(k, d % 3);
-        warm_va(line);
-        warm_va(line + 64);
+        warm_writable(line);
+        warm_writable(line + 64);
         io   = gen.io_page + 64'(64 * (d % 32) + 16 * k);
         begin_group();
         case (k)
@@ -1274,7 +1273,8 @@ class nb_tb_head_flush extends nb_tb_head_base;
                                     8'(d % 9), next_data(), d[0], d[1]);
           default:  head = add_load(io, `NB_SZ_DOUBLE);
         endcase
-        young = add_load(line + 64 + 8);
+        young = add_load(line + 64 + 24);
+        void'(add_load(line + 64 + 8));
         track(add_store(line + 32));
         void'(add_load(line + 8, `NB_SZ_WORD));
         if (k == KIND_LR)
@@ -1293,15 +1293,10 @@ class nb_tb_head_flush extends nb_tb_head_base;
   endfunction
 
   virtual function void start_group(int index);
-    armed = 1'b0;
-    release_op(head_of[index], cycle + 4);
-    for (int i = head_of[index] + 1; i <= group_last[index]; i++) release_op(i, cycle + 5);
-  endfunction
-
-  virtual function void group_cycle(int index, longint t);
-    if (armed || !issued_at.exists(head_of[index])) return;
-    armed = 1'b1;
-    request_flush(young_of[index], issued_at[head_of[index]] + offset[index]);
+    release_op(head_of[index], cycle + START);
+    for (int i = young_of[index] + 1; i <= group_last[index]; i++) release_op(i, cycle + START + 1);
+    release_op(young_of[index], cycle + START + 2 + offset[index]);
+    request_flush(young_of[index], cycle + START + offset[index]);
   endfunction
 
   virtual function void flush_sent(nb_tb_inst target);
@@ -1319,7 +1314,10 @@ class nb_tb_head_flush extends nb_tb_head_base;
     foreach (kind[g]) begin
       head = head_of[g];
       if (!committed_at.exists(head) || !issued_at.exists(head)) continue;
-      if (committed_at[head] - issued_at[head] > span[kind[g]])
+
+      // The span of an op that ran with no flush before its commit
+      if ((sent[g] < 0 || sent[g] > committed_at[head]) &&
+          committed_at[head] - issued_at[head] > span[kind[g]])
         span[kind[g]] = committed_at[head] - issued_at[head];
       if (sent[g] >= 0) hit[1000 * kind[g] + int'(sent[g] - issued_at[head])] = 1'b1;
     end
@@ -1327,8 +1325,8 @@ class nb_tb_head_flush extends nb_tb_head_base;
       int missing;
       missing = 0;
       for (int d = 0; d <= span[k]; d++) if (!hit.exists(1000 * k + d)) missing++;
-      $display("flush sweep: %s runs %0d cycles from issue to commit, %0d of them flushed",
-               names[k], span[k], span[k] + 1 - missing);
+      $display("flush sweep: %s spans %0d cycles from issue to commit, %0d of them flushed",
+               names[k], span[k] + 1, span[k] + 1 - missing);
       if (span[k] == 0) nb_tb_fail($sformatf("no %s completed", names[k]));
       if (missing > 0)
         nb_tb_fail($sformatf("%0d cycles of the %s were never flushed", missing, names[k]));
@@ -1367,6 +1365,7 @@ class nb_tb_head_regs extends nb_tb_head_base;
   bit     mode_old[2];
   longint mode_written[2];
   bit     pending_window;
+  int     pending_last;
   longint pending_from;
   int     pending_checked;
 
@@ -1497,7 +1496,9 @@ class nb_tb_head_regs extends nb_tb_head_base;
   // Neither count may offer room while a change is pending and ops are still held
   virtual function void every_cycle();
     super.every_cycle();
-    if (!pending_window || cycle < pending_from || rob.window.size() == 0) return;
+    if (!pending_window || cycle < pending_from || rob.window.size() == 0 ||
+        rob.window[0].op.index > pending_last)
+      return;
     pending_checked++;
     if (vif.s_alloc_lq_free != 0 || vif.s_alloc_sq_free != 0)
       nb_tb_fail($sformatf("free counts LQ %0d SQ %0d while a mode change is pending",
@@ -1550,6 +1551,7 @@ class nb_tb_head_regs extends nb_tb_head_base;
     mode_written[m] = cycle;
     pending_from    = cycle + 1;
     pending_window  = 1'b1;
+    pending_last    = group_last[mode_group[m]];
     release_op(mode_held[m], written + 12);
     forever begin
       mode_setup.push_back(cycle + 1);
