@@ -31,7 +31,6 @@ class nb_tb_head_base extends nb_tb_directed;
   longint            read_at[int];
   longint            answer_at[int];
   int                device_reads[int];
-  int                locked_reads[int];
   int                replay_reads[bit [`NB_LINE_W-1:0]];
 
   // Late results and performed stores
@@ -40,7 +39,6 @@ class nb_tb_head_base extends nb_tb_directed;
   longint            performed_at[int];
   nb_tb_head_write   in_flight[$];
   nb_tb_head_write   unlocks[$];
-  longint            last_answer;
   int                misses;
 
   // Head hold with an older tag shown to the LSU
@@ -52,7 +50,6 @@ class nb_tb_head_base extends nb_tb_directed;
   int                flush_op;
   longint            flush_at;
   longint            flush_sent_at;
-  bit                cleared_check;
 
   // Expected SC results, -1 when either is allowed
   int                sc_expect[int];
@@ -74,7 +71,6 @@ class nb_tb_head_base extends nb_tb_directed;
     hold_op   = -1;
     flush_op  = -1;
     trap_at   = -10;
-    last_answer = -1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -280,10 +276,7 @@ class nb_tb_head_base extends nb_tb_directed;
                            inst.op.describe(), line_of(inst.op.vaddr())));
     if (!read_at.exists(index)) read_at[index] = cycle;
     answer_at[index] = cycle + 2;
-    if (vif.m_l1rp_req_kind == `NB_RKIND_LOCKED) begin
-      if (!locked_reads.exists(index)) locked_reads[index] = 0;
-      locked_reads[index]++;
-    end else if (!vif.m_l1rp_req_mshr_valid) begin
+    if (vif.m_l1rp_req_kind == `NB_RKIND_UNCACHED && !vif.m_l1rp_req_mshr_valid) begin
       if (!device_reads.exists(index)) device_reads[index] = 0;
       device_reads[index]++;
     end
@@ -317,7 +310,6 @@ class nb_tb_head_base extends nb_tb_directed;
       write.code     = vif.m_l1wr_resp_code;
       if (write.code != `NB_WRESP_DONE) misses++;
       if (write.code == `NB_WRESP_DONE) begin
-        last_answer = cycle;
         foreach (tracked[i])
           if (!performed_at.exists(tracked[i]) && committed_at.exists(tracked[i]) &&
               holds_store(write, program_ops[tracked[i]]))
@@ -950,9 +942,7 @@ class nb_tb_head_faults extends nb_tb_head_base;
   int        b_of[$];
   int        checked_windows;
   int        clears_seen;
-  longint    start_of;
   bit        flushed;
-  bit        cleared_seen;
   bit [63:0] top_low;
 
   function new(virtual nb_lsu_if vif, bit io_atomics);
@@ -1146,9 +1136,7 @@ class nb_tb_head_faults extends nb_tb_head_base;
   endtask
 
   virtual function void start_group(int index);
-    start_of     = cycle;
     flushed      = 1'b0;
-    cleared_seen = 1'b0;
     case (scenario[index])
       YOUNGER: begin
         release_op(b_of[index], cycle + 2);
@@ -1218,9 +1206,7 @@ class nb_tb_head_faults extends nb_tb_head_base;
   endfunction
 
   virtual task final_check();
-    int flushes_expected;
     super.final_check();
-    foreach (scenario[g]) if (scenario[g] >= FLUSH) flushes_expected++;
     $display("faults: %0d register checks, %0d fixed-point checks, %0d flushes cleared, %0d traps",
              fault_checks, checked_windows, clears_seen, rob.traps);
     if (rob.traps < scenario.size())
