@@ -560,8 +560,11 @@ has left the SQ and the SB is empty.
    IO load     Uncached read, value on the late port, never replayed
    ==========  ===========================================================================
 
-The reservation is cleared by an SC, by an invalidation of its line, and when the
-64-cycle lock timeout queues its unlock. The unlock write waits for the line-write
+The reservation is cleared by an SC, by an invalidation of its line, and whenever
+its lock is released other than by the SC: when the 64-cycle lock timeout queues
+its unlock, and when a later LR or AMO unlocks the line before its own locked
+read. An LR/SC pair with another LR or an AMO between them is not a constrained
+sequence, so its SC may fail. The unlock write waits for the line-write
 port to be clear of store buffer writes, so it is sent at most 68 cycles after
 the locked read was answered.
 

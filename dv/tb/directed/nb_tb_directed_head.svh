@@ -553,22 +553,23 @@ class nb_tb_head_ops extends nb_tb_head_base;
     int        young[$];
 
     if (reservation) begin
-      // LR, an AMO elsewhere, then the SC after an invalidation of the reserved line, of
-      // another line, or of none
+      // LR, then the SC after an invalidation of the reserved line, of another line, or of
+      // none. In the last three groups an AMO elsewhere comes between them, and its unlock
+      // of the reserved line clears the reservation, so the SC fails whatever is invalidated.
       for (int g = 0; g < 6; g++) begin
         line  = warm_line(2, 1);
         other = warm_line(2, 2);
         third = warm_line(0, 2);
         begin_group();
         lr = add_head(`NB_OP_LR, line + 8, `NB_SZ_DOUBLE);
-        void'(add_head(`NB_OP_AMO, other, `NB_SZ_DOUBLE, {4'h0, `NB_AMO_ADD}, 64'd5));
+        if (g >= 3) void'(add_head(`NB_OP_AMO, other, `NB_SZ_DOUBLE, {4'h0, `NB_AMO_ADD}, 64'd5));
         sc = add_head(`NB_OP_SC, line + 8, `NB_SZ_DOUBLE, 8'h0, next_data());
         void'(add_load(line + 8));
         end_group();
         add_group(KIND_INVALIDATE, lr, 1'b0, -1, -2, sc);
         inv_mode[$] = g % 3;
         inv_line[$] = (g % 3 == 1) ? third : line;
-        if (g % 3 == 0) sc_expect[sc] = 1;
+        if (g % 3 == 0 || g >= 3) sc_expect[sc] = 1;
         else expect_sc_in_time(sc, lr);
       end
       return;
