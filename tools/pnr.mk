@@ -1,0 +1,139 @@
+# ============================================================================
+# pnr.mk : synthesis, layout, equivalence and gate-level runs of make pnr
+# ============================================================================
+# The router runs the stock OpenROAD-flow-scripts flow with the layout's own
+# config, constraints and hooks in pnr/. Every step writes its figures under
+# $(PNR_OUT), and a step that cannot run fails the target.
+
+include pnr/sizes.mk
+
+PNR_OUT          := $(BUILD)/pnr
+PNR_TOP          := nb_lsu
+NUM_CORES        ?= 4
+
+PNR_ROUTER       ?= $(shell command -v laypnr)
+
+PNR_SYNTH_DIR    := $(PNR_OUT)/synth
+PNR_SYNTH_NET    := $(PNR_SYNTH_DIR)/$(PNR_TOP).v
+PNR_FLOW_DIR     := $(PNR_OUT)/flow
+PNR_RESULTS      := $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_ROUTED_NET   := $(PNR_RESULTS)/6_final.v
+PNR_EQ_DIR       := $(PNR_OUT)/eq
+PNR_GATE_DIR     := $(PNR_OUT)/gate
+
+PNR_RTL          := $(filter-out +incdir+%,$(shell cat $(RTL_F))) $(wildcard rtl/include/*.vh)
+PNR_LAYOUT_FILES := pnr/config.mk pnr/nb_lsu.sdc pnr/time_reset.tcl pnr/sizes.mk
+
+# ----------------------------------------------------------------------------
+# Synthesis at the layout's sizes, with stages kept for the equivalence check
+# ----------------------------------------------------------------------------
+$(PNR_SYNTH_NET): $(PNR_RTL) $(PNR_LAYOUT_FILES) tools/synth.tcl tools/pnr_synth.tcl
+	@mkdir -p $(PNR_SYNTH_DIR)
+	gatesyn tools/pnr_synth.tcl '$(PNR_PARAMETERS)' $(PNR_TOP) $(RTL_F) pnr/nb_lsu.sdc \
+	  $(PNR_SYNTH_DIR) $(NUM_CORES) '$(strip $(SYNTH_CELL_LIBS))' '$(strip $(SYNTH_MACRO_LIBS))' \
+	  '$(SYNTH_DONT_USE)' '-stages $(abspath $(PNR_SYNTH_DIR))/stages' \
+	  > $(PNR_SYNTH_DIR)/synth.log 2>&1 || { tail -40 $(PNR_SYNTH_DIR)/synth.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Stock flow under the router, from the synthesized netlist to GDS
+# ----------------------------------------------------------------------------
+$(PNR_ROUTED_NET): $(PNR_SYNTH_NET)
+	@test -n "$(PNR_ROUTER)" || { echo "pnr: router not found"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
+	@rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(abspath $(PNR_FLOW_DIR)) \
+	  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(NUM_CORES) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_SYNTH_NET)) \
+	  > $(PNR_FLOW_DIR)/flow.log 2>&1 || { tail -40 $(PNR_FLOW_DIR)/flow.log; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Sign-off figures of the routed layout, read by the router
+# ----------------------------------------------------------------------------
+$(PNR_OUT)/signoff.pass: $(PNR_ROUTED_NET) pnr/signoff.tcl
+	@rm -f $@
+	PNR_RESULTS=$(abspath $(PNR_RESULTS)) PNR_REPORT=$(abspath $(PNR_OUT))/signoff.txt \
+	PNR_CORNER_LIBS='WC {$(strip $(SYNTH_CELL_LIBS))} BC {$(strip $(PNR_FAST_LIBS))}' \
+	  $(PNR_ROUTER) -exit -no_init pnr/signoff.tcl > $(PNR_OUT)/signoff.log 2>&1 \
+	  || { tail -40 $(PNR_OUT)/signoff.log; exit 1; }
+	@touch $@
+
+PNR_FAST_LIBS    := $(subst _SS_,_FF_,$(SYNTH_CELL_LIBS))
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlist and the RTL
+# ----------------------------------------------------------------------------
+# The checker refuses inputs in its working folder, so they lie one below.
+comma            := ,
+empty            :=
+space            := $(empty) $(empty)
+PNR_EQ_LIBS      := $(subst $(space),$(comma)$(space),$(foreach lib,$(strip $(SYNTH_CELL_LIBS)),'$(lib)'))
+
+$(PNR_EQ_DIR)/eq.pass: $(PNR_ROUTED_NET)
+	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
+	gatesyn ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMETERS)) \
+	  $(addprefix --lib ,$(SYNTH_CELL_LIBS)) --blackbox fakeregfile_128x64 \
+	  -o $(PNR_EQ_DIR)/in/ref.v --findings $(PNR_EQ_DIR)/findings.txt -f $(RTL_F) \
+	  > $(PNR_EQ_DIR)/ref.log 2>&1 || { tail -20 $(PNR_EQ_DIR)/ref.log; exit 1; }
+	cp $(PNR_ROUTED_NET) $(PNR_EQ_DIR)/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	  echo "liberty_files: [$(PNR_EQ_LIBS)]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: report.json"; \
+	  echo "budget_wall_s: 3600"; \
+	  echo "threads: $(NUM_CORES)"; } > $(PNR_EQ_DIR)/job.yaml
+	cd $(PNR_EQ_DIR) && eqcheck --config job.yaml > eq.log 2>&1; rc=$$?; \
+	  tail -5 eq.log; echo "equivalence exit $$rc" > result.txt; test $$rc -eq 0
+	@touch $@
+
+# ----------------------------------------------------------------------------
+# Synthesized netlist in the simulator from X: one top-level test
+# ----------------------------------------------------------------------------
+# The netlist has no parameters, so a copy takes dummy ones for the
+# testbench's parameter list and the bound port checker.
+PNR_CELL_MODELS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PNR_GATE_TEST    ?= random
+PNR_GATE_MODE    ?= rvwmo
+PNR_GATE_SEED    ?= 1
+
+PNR_GATE_DEFINES := -DNB_TB_LQ_DEPTH=$(PNR_LQ_DEPTH) -DNB_TB_SQ_DEPTH=$(PNR_SQ_DEPTH) \
+                    -DNB_TB_SB_ENTRIES=$(PNR_SB_ENTRIES) -DNB_TB_EPOCH_W=$(PNR_EPOCH_W)
+
+PNR_GATE_PARAMS  := parameter LQ_DEPTH = $(PNR_LQ_DEPTH), parameter SQ_DEPTH = $(PNR_SQ_DEPTH), \
+                    parameter SB_ENTRIES = $(PNR_SB_ENTRIES), parameter EPOCH_W = $(PNR_EPOCH_W), \
+                    parameter LQ_IDX_W = $$clog2(LQ_DEPTH), parameter SQ_IDX_W = $$clog2(SQ_DEPTH)
+
+$(PNR_GATE_DIR)/gate.pass: $(PNR_SYNTH_NET) pnr/nb_lsu_known_chk.sv
+	@rm -rf $(PNR_GATE_DIR) && mkdir -p $(PNR_GATE_DIR)
+	sed 's/^module $(PNR_TOP)(/module $(PNR_TOP) #($(PNR_GATE_PARAMS)) (/' $(PNR_SYNTH_NET) > $(PNR_GATE_DIR)/$(PNR_TOP).v
+	@grep -q '^module $(PNR_TOP) #(' $(PNR_GATE_DIR)/$(PNR_TOP).v || { echo "pnr: netlist header not found"; exit 1; }
+	{ grep '^+incdir+' dv/tb/tb.f; echo syn/models/fakeregfile_128x64.v; \
+	  for f in $(PNR_CELL_MODELS); do echo $$f; done; echo $(PNR_GATE_DIR)/$(PNR_TOP).v; \
+	  grep '^dv/' dv/tb/tb.f; echo dv/sva/nb_lsu_port_chk.sv; echo pnr/nb_lsu_known_chk.sv; } \
+	  > $(PNR_GATE_DIR)/gate.f
+	poppy sim -f $(PNR_GATE_DIR)/gate.f --top tb --seed $(PNR_GATE_SEED) -nospecify $(PNR_GATE_DEFINES) \
+	  +TEST=$(PNR_GATE_TEST) +MODE=$(PNR_GATE_MODE) > $(PNR_GATE_DIR)/gate.log 2>&1; rc=$$?; \
+	  tail -5 $(PNR_GATE_DIR)/gate.log; \
+	  test $$rc -eq 0 && grep -q '^PASS' $(PNR_GATE_DIR)/gate.log && grep -q '^known outputs: [1-9]' $(PNR_GATE_DIR)/gate.log
+	@touch $@
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+PNR_PASSES       := $(PNR_OUT)/signoff.pass $(PNR_EQ_DIR)/eq.pass $(PNR_GATE_DIR)/gate.pass
+
+PNR_SUMMARY       = for f in $(PNR_SYNTH_DIR)/results.txt $(PNR_OUT)/signoff.txt \
+                      $(PNR_EQ_DIR)/result.txt $(PNR_GATE_DIR)/result.txt; do \
+                      if [ -f $$f ]; then cat $$f; else echo "missing: $$f"; fi; done; \
+                    for p in $(PNR_PASSES); do \
+                      if [ -f $$p ]; then echo "PASS $$p"; else echo "FAIL $$p"; fi; done
