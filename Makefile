@@ -60,7 +60,7 @@ PROG_IDS   := $(addprefix prog.,$(PROG_TESTS)) $(addprefix prog_rate.,$(PROG_RAT
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) $(PROG_IDS) selftest.graph
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
 
-.PHONY: all lint test regress single progs elab model formal synth clean tool-versions coverage
+.PHONY: all lint test regress single progs elab model formal synth pnr clean tool-versions coverage
 
 all: lint elab test
 
@@ -219,6 +219,14 @@ synth:
 	$(call SYNTH_RUN,$(RTL_F),nb_lsu,syn/nb_lsu.sdc,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -40 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/results.txt
+
+# ----------------------------------------------------------------------------
+# Layout at reduced sizes, equivalence and gate-level run (outside CI)
+# ----------------------------------------------------------------------------
+include tools/pnr.mk
+
+pnr:
+	@rc=0; $(MAKE) --no-print-directory -k $(PNR_PASSES) || rc=1; $(PNR_SUMMARY); exit $$rc
 
 tool-versions:
 	@$(TOOL_VERSIONS)

@@ -1,0 +1,137 @@
+# ============================================================================
+# signoff.tcl : routing, DRC and two-corner timing of the final layout
+# ============================================================================
+# Reads PNR_RESULTS (the flow's results folder), PNR_CORNER_LIBS (corner name
+# and Liberty files, in pairs) and PNR_REPORT. Any missing input or failed
+# check ends the run with exit 1.
+
+set results $::env(PNR_RESULTS)
+set report  $::env(PNR_REPORT)
+set corners [dict keys $::env(PNR_CORNER_LIBS)]
+set failed  0
+set lines   {}
+
+proc note {name value} {
+    lappend ::lines [format "%-34s %s" $name $value]
+}
+
+proc fail {reason} {
+    note "FAIL" $reason
+    set ::failed 1
+}
+
+foreach name {6_final.odb 6_final.sdc 6_final.spef} {
+    if {![file exists $results/$name]} {
+        puts "signoff: missing $results/$name"
+        exit 1
+    }
+}
+
+# ----------------------------------------------------------------------------
+# Design and libraries
+# ----------------------------------------------------------------------------
+define_corners {*}$corners
+dict for {corner libs} $::env(PNR_CORNER_LIBS) {
+    foreach lib $libs {
+        read_liberty -corner $corner $lib
+    }
+}
+
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $results/6_final.spef
+
+set block [ord::get_db_block]
+
+# ----------------------------------------------------------------------------
+# Cells and area, without fill, taps and decaps
+# ----------------------------------------------------------------------------
+set cells 0
+set area  0.0
+set dbu   [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[regexp {^(FILLER|TAPCELL|DECAP)} [$master getName]]} {
+        continue
+    }
+    incr cells
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+note "Cells (no fill or taps)" $cells
+note "Cell area (um2)" [format %.1f $area]
+
+# ----------------------------------------------------------------------------
+# Routing
+# ----------------------------------------------------------------------------
+set signal_nets 0
+set unrouted    0
+foreach net [$block getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+        continue
+    }
+    if {[$net getITermCount] + [$net getBTermCount] < 2} {
+        continue
+    }
+    incr signal_nets
+    if {[$net getWire] eq "NULL"} {
+        incr unrouted
+    }
+}
+note "Signal nets" $signal_nets
+note "Unrouted nets" $unrouted
+if {$signal_nets == 0 || $unrouted != 0} {
+    fail "unrouted nets"
+}
+
+set wiring_faults [check_wiring]
+note "Wiring faults (opens, dead ends)" $wiring_faults
+if {$wiring_faults != 0} {
+    fail "wiring faults"
+}
+
+set drc_file [file join [file dirname $report] drc.rpt]
+drt::check_drc -output_file $drc_file
+set drc_count 0
+set drc_in [open $drc_file r]
+foreach line [split [read $drc_in] "\n"] {
+    if {[string match "violation type:*" [string trim $line]]} {
+        incr drc_count
+    }
+}
+close $drc_in
+note "DRC violations" $drc_count
+if {$drc_count != 0} {
+    fail "DRC violations"
+}
+
+# ----------------------------------------------------------------------------
+# Timing at each corner
+# ----------------------------------------------------------------------------
+foreach corner $corners {
+    set setup [worst_slack -max -corner $corner]
+    set hold  [worst_slack -min -corner $corner]
+    note "Worst setup slack $corner (ps)" [format %.1f $setup]
+    note "Worst hold slack $corner (ps)"  [format %.1f $hold]
+    if {$setup < 0} {
+        fail "setup at $corner"
+    }
+    if {$hold < 0} {
+        fail "hold at $corner"
+    }
+}
+
+report_checks -path_delay max -corner [lindex $corners 0] -group_path_count 5
+report_checks -path_delay min -corner [lindex $corners end] -group_path_count 5
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+set out [open $report w]
+puts $out [join $lines "\n"]
+close $out
+puts [join $lines "\n"]
+
+if {$failed} {
+    exit 1
+}
