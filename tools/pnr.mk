@@ -17,6 +17,7 @@ PNR_SYNTH_DIR    := $(PNR_OUT)/synth
 PNR_SYNTH_NET    := $(PNR_SYNTH_DIR)/$(PNR_TOP).v
 PNR_FLOW_DIR     := $(PNR_OUT)/flow
 PNR_RESULTS      := $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
+PNR_REPORTS      := $(PNR_FLOW_DIR)/reports/asap7/$(PNR_TOP)/base
 PNR_ROUTED_NET   := $(PNR_RESULTS)/6_final.v
 PNR_EQ_DIR       := $(PNR_OUT)/eq
 PNR_GATE_DIR     := $(PNR_OUT)/gate
@@ -51,8 +52,9 @@ $(PNR_ROUTED_NET): $(PNR_SYNTH_NET)
 # Sign-off figures of the routed layout, read by the router
 # ----------------------------------------------------------------------------
 $(PNR_OUT)/signoff.pass: $(PNR_ROUTED_NET) pnr/signoff.tcl
-	@rm -f $@
-	PNR_RESULTS=$(abspath $(PNR_RESULTS)) PNR_REPORT=$(abspath $(PNR_OUT))/signoff.txt \
+	@rm -f $@ $(PNR_OUT)/signoff.txt
+	PNR_RESULTS=$(abspath $(PNR_RESULTS)) PNR_REPORTS=$(abspath $(PNR_REPORTS)) \
+	PNR_REPORT=$(abspath $(PNR_OUT))/signoff.txt \
 	PNR_CORNER_LIBS='WC {$(strip $(SYNTH_CELL_LIBS))} BC {$(strip $(PNR_FAST_LIBS))}' \
 	  $(PNR_ROUTER) -exit -no_init pnr/signoff.tcl > $(PNR_OUT)/signoff.log 2>&1 \
 	  || { tail -40 $(PNR_OUT)/signoff.log; exit 1; }
@@ -92,7 +94,8 @@ $(PNR_EQ_DIR)/eq.pass: $(PNR_ROUTED_NET)
 	  echo "budget_wall_s: 3600"; \
 	  echo "threads: $(NUM_CORES)"; } > $(PNR_EQ_DIR)/job.yaml
 	cd $(PNR_EQ_DIR) && eqcheck --config job.yaml > eq.log 2>&1; rc=$$?; \
-	  tail -5 eq.log; echo "equivalence exit $$rc" > result.txt; test $$rc -eq 0
+	  tail -5 eq.log; { echo "equivalence exit $$rc"; grep -o 'Verdict: [A-Z]*' eq.log; } > result.txt; \
+	  test $$rc -eq 0
 	@touch $@
 
 # ----------------------------------------------------------------------------
@@ -124,7 +127,12 @@ $(PNR_GATE_DIR)/gate.pass: $(PNR_SYNTH_NET) pnr/nb_lsu_known_chk.sv
 	poppy sim -f $(PNR_GATE_DIR)/gate.f --top tb --seed $(PNR_GATE_SEED) -nospecify $(PNR_GATE_DEFINES) \
 	  +TEST=$(PNR_GATE_TEST) +MODE=$(PNR_GATE_MODE) > $(PNR_GATE_DIR)/gate.log 2>&1; rc=$$?; \
 	  tail -5 $(PNR_GATE_DIR)/gate.log; \
-	  test $$rc -eq 0 && grep -q '^PASS' $(PNR_GATE_DIR)/gate.log && grep -q '^known outputs: [1-9]' $(PNR_GATE_DIR)/gate.log
+	  st=FAIL; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(PNR_GATE_DIR)/gate.log && \
+	     grep -q '^known outputs: [1-9]' $(PNR_GATE_DIR)/gate.log; then st=PASS; fi; \
+	  echo "gate-level $(PNR_GATE_TEST) $(PNR_GATE_MODE) seed $(PNR_GATE_SEED): $$st, $$(grep '^known outputs' $(PNR_GATE_DIR)/gate.log)" \
+	    > $(PNR_GATE_DIR)/result.txt; \
+	  test $$st = PASS
 	@touch $@
 
 # ----------------------------------------------------------------------------
