@@ -1,11 +1,12 @@
 # ============================================================================
 # signoff.tcl : routing, DRC and two-corner timing of the final layout
 # ============================================================================
-# Reads PNR_RESULTS (the flow's results folder), PNR_CORNER_LIBS (corner name
-# and Liberty files, in pairs) and PNR_REPORT. Any missing input or failed
-# check ends the run with exit 1.
+# Reads PNR_RESULTS and PNR_REPORTS (the flow's results and reports folders),
+# PNR_CORNER_LIBS (corner names and Liberty files, in pairs) and PNR_REPORT.
+# A missing input or a failed check ends the run with exit 1.
 
 set results $::env(PNR_RESULTS)
+set reports $::env(PNR_REPORTS)
 set report  $::env(PNR_REPORT)
 set corners [dict keys $::env(PNR_CORNER_LIBS)]
 set failed  0
@@ -20,9 +21,10 @@ proc fail {reason} {
     set ::failed 1
 }
 
-foreach name {6_final.odb 6_final.sdc 6_final.spef} {
-    if {![file exists $results/$name]} {
-        puts "signoff: missing $results/$name"
+foreach file [list $results/6_final.odb $results/6_final.sdc $results/6_final.spef \
+                  $reports/5_route_drc.rpt] {
+    if {![file exists $file]} {
+        puts "signoff: missing $file"
         exit 1
     }
 }
@@ -90,17 +92,35 @@ if {$wiring_faults != 0} {
     fail "wiring faults"
 }
 
+# A report that holds lines but no violation entry is a format not understood
+proc count_violations {file} {
+    set count 0
+    set other 0
+    set in [open $file r]
+    foreach line [split [read $in] "\n"] {
+        if {[string match "violation type:*" [string trim $line]]} {
+            incr count
+        } elseif {[string trim $line] ne ""} {
+            incr other
+        }
+    }
+    close $in
+    if {$count == 0 && $other != 0} {
+        return -1
+    }
+    return $count
+}
+
+set router_drc [count_violations $reports/5_route_drc.rpt]
+note "Router DRC violations" $router_drc
+if {$router_drc != 0} {
+    fail "router DRC violations"
+}
+
 set drc_file [file join [file dirname $report] drc.rpt]
 drt::check_drc -output_file $drc_file
-set drc_count 0
-set drc_in [open $drc_file r]
-foreach line [split [read $drc_in] "\n"] {
-    if {[string match "violation type:*" [string trim $line]]} {
-        incr drc_count
-    }
-}
-close $drc_in
-note "DRC violations" $drc_count
+set drc_count [count_violations $drc_file]
+note "DRC violations, final check" $drc_count
 if {$drc_count != 0} {
     fail "DRC violations"
 }
