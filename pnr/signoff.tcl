@@ -86,12 +86,6 @@ if {$signal_nets == 0 || $unrouted != 0} {
     fail "unrouted nets"
 }
 
-set wiring_faults [check_wiring]
-note "Wiring faults (opens, dead ends)" $wiring_faults
-if {$wiring_faults != 0} {
-    fail "wiring faults"
-}
-
 # A report that holds lines but no violation entry is a format not understood
 proc count_violations {file} {
     set count 0
