@@ -142,7 +142,7 @@ $(PNR_GATE_DIR)/gate.pass: $(PNR_SYNTH_NET) pnr/nb_lsu_known_chk.sv
 # ----------------------------------------------------------------------------
 PNR_PASSES       := $(PNR_OUT)/signoff.pass $(PNR_EQ_DIR)/eq.pass $(PNR_GATE_DIR)/gate.pass
 
-PNR_SUMMARY       = for f in $(PNR_SYNTH_DIR)/results.txt $(PNR_OUT)/signoff.txt \
+PNR_SUMMARY       = for f in $(PNR_SYNTH_DIR)/results.txt $(PNR_OUT)/signoff.txt $(PNR_OUT)/wiring.txt \
                       $(PNR_EQ_DIR)/result.txt $(PNR_GATE_DIR)/result.txt; do \
                       if [ -f $$f ]; then cat $$f; else echo "missing: $$f"; fi; done; \
                     for p in $(PNR_PASSES); do \
