@@ -20,6 +20,7 @@ SEED       ?=
 LITMUS     ?=
 PROG       ?=
 CYCLES     ?=
+ITER       ?= 10000
 
 # ----------------------------------------------------------------------------
 # Regression
@@ -38,7 +39,8 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               sr3_full_window.rvwmo.37 sr5_mode_change.rvwmo.38 sr5_mode_change.tso.39 \
               load_to_use.rvwmo.91 load_to_use.tso.92 throughput.rvwmo.93 \
               replay_b2b.rvwmo.95 replay_b2b.tso.96 replay_miss.rvwmo.99 replay_miss.tso.100 \
-              replay_flush.rvwmo.101 replay_flush.tso.102
+              replay_flush.rvwmo.101 replay_flush.tso.102 \
+              io_atomic.rvwmo.51 io_atomic.tso.52
 
 # Top-level tests listed as known issues, kept out of the coverage runs until they pass
 TOP_OPEN_TESTS := replay_port.rvwmo.94 replay_younger.rvwmo.97 replay_younger.tso.98
@@ -50,8 +52,16 @@ PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.ts
 PROG_RATE_TESTS := memmove.rvwmo.113 list_walk.rvwmo.114 store_loop.rvwmo.115 \
               atomic_counter.rvwmo.116 producer_consumer.rvwmo.117
 
+# Two harts: random traffic under each filter, the replay-rate target, and every litmus shape
+# at the simulation's own count of runs
+TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all.rvwmo.44 \
+              mp_random.rvwmo.45 mp_random.tso.46 mp_target.rvwmo.47 \
+              litmus_mp.rvwmo.50 litmus_mp.tso.51 litmus_sb.rvwmo.52 litmus_sb.tso.53 \
+              litmus_lb.rvwmo.54 litmus_lb.tso.55 litmus_corr.rvwmo.56 litmus_corr.tso.57 \
+              litmus_2+2w.rvwmo.58 litmus_2+2w.tso.59 litmus_iriw.rvwmo.60 litmus_iriw.tso.61
+
 # Top-level tests also run in Verilator, which later measures coverage
-VL_TESTS   := random.rvwmo.21 random.tso.22
+VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
 
 UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
 TOP_IDS    := $(addprefix top.,$(TOP_TESTS) $(TOP_OPEN_TESTS))
@@ -98,8 +108,9 @@ PROG_TRACE  = $(PROG_DIR)/$(basename $(notdir $(PROG))).trace
 single:
 	@mkdir -p $(BUILD)/single
 	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG))
-	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) +TEST=$(or $(TEST),$(if $(PROG),prog_rate,random)) \
-	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
+	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
+	  +TEST=$(or $(TEST),$(if $(PROG),prog_rate,$(if $(LITMUS),litmus,mp_random))) \
+	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
 	  $(if $(CYCLES),+CYCLES=$(CYCLES)))
 
 # Build every test program and check its trace against itself

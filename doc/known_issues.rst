@@ -23,33 +23,29 @@ project.
    * - No.
      - Item
      - Reason or state
-   * - NB-1
-     - Two-hart testbench, ``make test MODE=tso SEED=17`` against a second hart
-     - The testbench drives one LSU. The constraint-graph checker and the litmus
-       shapes exist and pass their self-test (``selftest.graph``), but no run
-       drives them through two LSU instances yet.
-   * - NB-2
-     - ``make test LITMUS=<shape>``
-     - Depends on NB-1.
-   * - NB-4
-     - Measured target of at most 25% replays under two harts with one
-       invalidation per 50 cycles
-     - Depends on NB-1. Load-to-use, the commit rate and the program replay
-       rates are measured (see 1.2).
    * - NB-5
      - Unbounded proofs of forwarding, the replay rule and head progress
      - ``make formal`` proves load queue order by induction and checks the
-       other three properties to depths 8, 20 and 24 only. Induction did not
-       close without invariants that exclude unreachable parked-store and
-       replay-engine states.
+       other three properties to depths 8, 12 and 24 only (head progress bound
+       11 cycles). The replay proof stops at depth 12 because each step of the
+       replay pipeline roughly triples its run time.
    * - NB-6
-     - ``make pnr``
-     - Not started. The load queue, store queue, predictor and store buffer
-       each exceed 40,000 cells, so layout needs reduced sizes.
+     - ``make pnr`` of the whole block
+     - ``make pnr`` lays out queue control at full size (routed, no DRC,
+       setup +1,314.7 ps and hold +12.0 ps over the WC and BC corners, routed
+       netlist equal to the RTL with registers compared by function). The
+       other units, the reduced-size build of the whole block, the gate-level
+       run from X and the top-level test on the netlist are not done.
    * - NB-7
      - Two-hart directed tests of DR-03, DR-05, DR-06 and SR-2, and a slow
        uncached device for SR-4
-     - Depend on NB-1. The unit tests and the protocol models cover the rules.
+     - The two-hart testbench runs random traffic and the litmus shapes. The
+       directed tests are not written yet. The unit tests and the protocol
+       models cover the rules.
+   * - NB-8
+     - Resets, faults and agent readers in two-hart runs
+     - The two-hart random runs use neither resets nor faults, and agents act
+       only as the IRIW writers.
 
 1.2 Failing Tests and Missed Targets
 ------------------------------------
@@ -93,6 +89,12 @@ known. Each one measures a requirement that the design does not meet yet.
      - ``prog_rate.store_loop.rvwmo.115``
      - 50.3 per thousand (7 of 139 loads, up to 86 on other seeds). Scattered
        stores keep the store-address port busy, so younger loads pass them.
+   * - KT-7
+     - ``top.mp_target.rvwmo.47``
+     - Two-hart traffic with one invalidation per 50 cycles replays 51.7% of
+       committed loads (target at most 25%), and 47.1% with random
+       invalidations off. Most replays come from loads issued ahead of
+       unresolved older stores.
 
 1.3 Weaknesses
 --------------
@@ -121,29 +123,48 @@ corruption or hangs seen in any run.
      - Re-issue is not strictly oldest first
      - An offer held until the pipe accepts it is not replaced by an older
        entry that wakes later.
-   * - KW-4
-     - One load replays at a time, about five cycles each
-     - Enough for the replay-rate targets, costly under the replay-all filter.
    * - KW-5
      - At store queues below 16 entries the MSHR id of a parked load is compared
        on its low bits only
      - The id shares the store pointer field. A load can wake early, never
        late.
-   * - KW-6
-     - AMO, LR and SC to an IO address are treated as cacheable
-     - Not specified yet.
    * - KW-7
      - The testbench L1D asserts rules 1, 2 and 4 of the interface and meets
        rules 3 and 5 by construction, never invalidates a locked line, and does
        not report permission gains as fills (model finding MF-1)
      - Deferred invalidations and the no-recent-miss filter are therefore not
        exercised at the top level.
-   * - KW-8
-     - Load queue, store queue, load pipe and store buffer files are above the
-       style's 600 lines of logic
-     - Not yet split.
    * - KW-9
-     - Flush age compares from the head tag are the longest paths in synthesis
-       (about 30 cells deep), and the replay check pointer loop is the worst
-       register-to-register path
-     - Met with margin by the synthesis estimate, not yet after layout.
+     - The replay check pointer loop (from the LQ head pointer to the check
+       register) is the worst path of the block, and every register-to-register
+       path within 20 ps of the limit starts at the LQ head pointer
+     - +11.6 ps with ideal clocks and fan-out wires, +124 ps by the layout
+       estimate (``make synth``). Met in synthesis, not yet after layout of the
+       whole block.
+   * - KW-10
+     - In the cycle after a flush the load queue window still reports the
+       removed entries as valid
+     - The tails move back one cycle after the flush, which keeps the tail
+       recovery off the flush path. The replay unit passes only entries that
+       have executed, and a removed entry never has, so no removed entry is
+       checked.
+   * - KW-11
+     - A mode change that waits for empty queues takes effect one cycle later
+       when a flush empties them
+     - The tails move back in the cycle after the flush. The specification
+       gives no cycle for the change, and the mode-change tests pass.
+   * - KW-12
+     - A replayed load whose read waits for an older store to reach the store
+       buffer costs about five cycles
+     - That store commits only after the older load's compare, so runs of
+       replays mixed with stores do not flow back to back.
+   * - KW-13
+     - Replay reads dropped after a miss or mismatch still advance the replay
+       epoch
+     - Younger loads that executed before them count as reordered, which costs
+       replays, never correctness (``top.random.rvwmo.1`` replays 634 loads per
+       thousand, 520 with the earlier one-at-a-time replay).
+   * - KW-14
+     - A filter write while loads are in flight can make a load at compare need
+       a read that it was not given
+     - It is read again through every stage, one rewind per write.
