@@ -119,6 +119,12 @@ if {$drc_count != 0} {
     fail "DRC violations"
 }
 
+set antenna_nets [check_antennas]
+note "Antenna violations" $antenna_nets
+if {$antenna_nets != 0} {
+    fail "antenna violations"
+}
+
 # ----------------------------------------------------------------------------
 # Timing at each corner
 # ----------------------------------------------------------------------------
