@@ -131,9 +131,9 @@ $(PNR_GATE_DIR)/gate.pass: $(PNR_SYNTH_NET) pnr/nb_lsu_known_chk.sv
 	  tail -5 $(PNR_GATE_DIR)/gate.log; \
 	  st=FAIL; \
 	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(PNR_GATE_DIR)/gate.log && \
-	     grep -q '^known outputs: [1-9]' $(PNR_GATE_DIR)/gate.log; then st=PASS; fi; \
-	  echo "gate-level $(PNR_GATE_TEST) $(PNR_GATE_MODE) seed $(PNR_GATE_SEED): $$st, $$(grep '^known outputs' $(PNR_GATE_DIR)/gate.log)" \
-	    > $(PNR_GATE_DIR)/result.txt; \
+	     grep -q '^known outputs: [1-9][0-9]* cycles checked in tb\.dut\.' $(PNR_GATE_DIR)/gate.log; then st=PASS; fi; \
+	  { echo "gate-level $(PNR_GATE_TEST) $(PNR_GATE_MODE) seed $(PNR_GATE_SEED): $$st"; \
+	    grep '^known outputs' $(PNR_GATE_DIR)/gate.log; } > $(PNR_GATE_DIR)/result.txt; \
 	  test $$st = PASS
 	@touch $@
 
