@@ -105,7 +105,7 @@ module nb_lsu_known_chk (
         end
     end
 
-    final $display("known outputs: %0d cycles checked", checked);
+    final $display("known outputs: %0d cycles checked in %m", checked);
 
 endmodule
 
