@@ -141,6 +141,14 @@ foreach corner $corners {
     }
 }
 
+# The reset must be timed again after placement
+set reset_paths [find_timing_paths -from [get_ports rst] -path_delay min_max]
+note "Timed paths from rst" [llength $reset_paths]
+if {[llength $reset_paths] == 0} {
+    fail "reset input not timed"
+}
+
+report_checks -from [get_ports rst] -path_delay max -corner [lindex $corners 0]
 report_checks -path_delay max -corner [lindex $corners 0] -group_path_count 5
 report_checks -path_delay min -corner [lindex $corners end] -group_path_count 5
 
