@@ -3,7 +3,6 @@
 # ============================================================================
 include tools/tools.mk
 include tools/synth.mk
-include tools/pnr.mk
 
 BUILD      ?= build
 RTL_F      := rtl/nb_lsu.f
@@ -248,21 +247,12 @@ synth:
 	@cat $(BUILD)/synth/results.txt
 
 # ----------------------------------------------------------------------------
-# Layout of one unit at full size, routed and proved equal (outside CI)
+# Layout at reduced sizes, equivalence and gate-level run (outside CI)
 # ----------------------------------------------------------------------------
-PNR_UNIT    ?= nb_lsu_queue_ctrl
-PNR_DIR     := $(BUILD)/pnr/$(PNR_UNIT)
-RTL_SOURCES := $(shell grep -v '^+' $(RTL_F))
+include tools/pnr.mk
 
 pnr:
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/syn
-	$(call SYNTH_RUN,$(RTL_F),$(PNR_UNIT),syn/nb_lsu.sdc,$(PNR_DIR)/syn) > $(PNR_DIR)/synth.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/synth.log; exit 1; }
-	$(call PNR_RUN,$(PNR_UNIT),$(PNR_DIR)) > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; exit 1; }
-	python3 syn/pnr/check.py $(PNR_DIR) $(PNR_UNIT)
-	($(call PNR_EQ_RUN,$(PNR_UNIT),$(PNR_DIR),$(RTL_SOURCES))) > $(PNR_DIR)/equivalence.log 2>&1 \
-	  || { tail -5 $(PNR_DIR)/equivalence.log; exit 1; }
-	@echo "pnr $(PNR_UNIT): routed netlist equal to the RTL"
+	@rc=0; $(MAKE) --no-print-directory -k $(PNR_PASSES) || rc=1; $(PNR_SUMMARY); exit $$rc
 
 tool-versions:
 	@$(TOOL_VERSIONS)
