@@ -67,6 +67,17 @@ class nb_tb_rob;
   longint           last_commit;
   int               committed_now;
 
+  // Eight-wide frontend, for programs that give the instruction number of every op
+  localparam int    FRONTEND_WIDTH = 8;
+  localparam int    WINDOW_SPAN    = 200;
+  bit               frontend_on;
+  longint           inst_number[int];
+  longint           frontend_at;
+  int               frontend_next;
+
+  // Oldest due op first on every port, never an idle port with an op due
+  bit               oldest_first;
+
   // Counts
   int               allocations;
   int               committed_loads;
@@ -578,6 +589,7 @@ class nb_tb_rob;
     int        lq_window;
     int        sq_window;
     int        limit;
+    longint    fetch_limit;
     int        slot;
     bit [7:0]  tag;
     nb_tb_op   op;
@@ -606,10 +618,18 @@ class nb_tb_rob;
       note($sformatf("cycle limit, program ends after op %0d", next_op));
       while (ops.size() > next_op) void'(ops.pop_back());
     end
+    // A flush or reset sends the frontend back to just after the last op kept
+    if (frontend_on && next_op != frontend_next) begin
+      frontend_at   = (next_op > 0) ? inst_number[next_op - 1] + 1 : 0;
+      frontend_next = next_op;
+    end
+
     if (flush_sent || squash_inst != null) return;
     if (!cfg.alloc_every_cycle && $urandom_range(99) < cfg.alloc_idle_pct) return;
 
-    limit   = cfg.alloc_every_cycle ? 4 : $urandom_range(4, 1);
+    limit       = cfg.alloc_every_cycle ? 4 : $urandom_range(4, 1);
+    fetch_limit = frontend_at + FRONTEND_WIDTH;
+    if (frontend_on) limit = 4;
     lq_used = 0;
     sq_used = 0;
     slot    = 0;
@@ -630,8 +650,18 @@ class nb_tb_rob;
       op = wrong_path ? gen.make_op(-1) : ops[next_op];
       if (op.takes_lq() && lq_used + 1 > lq_free) break;
       if (op.takes_sq() && sq_used + 1 > sq_free) break;
-      tag = next_tag + 8'($urandom_range(cfg.gap_max));
-      if (window.size() > 0 && age(tag, window[0].tag) > 200) break;
+
+      // Tags of the frontend model step over the other instructions, which fill the window too
+      if (frontend_on && !wrong_path) begin
+        int gap;
+        if (inst_number[op.index] >= fetch_limit) break;
+        gap = int'(inst_number[op.index] - ((op.index > 0) ? inst_number[op.index - 1] + 1 : 0));
+        if (window.size() > 0 && age(next_tag, window[0].tag) + gap > WINDOW_SPAN) break;
+        tag = next_tag + 8'(gap);
+      end else begin
+        tag = next_tag + 8'($urandom_range(cfg.gap_max));
+        if (window.size() > 0 && age(tag, window[0].tag) > WINDOW_SPAN) break;
+      end
 
       inst             = new();
       inst.op          = op;
@@ -668,8 +698,19 @@ class nb_tb_rob;
       allocations++;
       next_tag = tag + 1;
       if (wrong_path) wrong_path_left--;
-      else next_op++;
+      else begin
+        if (frontend_on) frontend_at = inst_number[op.index] + 1;
+        next_op++;
+      end
       slot++;
+    end
+
+    // Other instructions ahead of the next op take the rest of the frontend width
+    if (frontend_on) begin
+      if (!wrong_path && next_op < ops.size() && inst_number[ops[next_op].index] > frontend_at)
+        frontend_at = (inst_number[ops[next_op].index] < fetch_limit) ?
+                      inst_number[ops[next_op].index] : fetch_limit;
+      frontend_next = next_op;
     end
   endfunction
 
@@ -713,7 +754,7 @@ class nb_tb_rob;
         candidates.push_back(inst);
     end
     if (candidates.size() == 0) return null;
-    if ($urandom_range(1)) return candidates[0];
+    if (oldest_first || $urandom_range(1)) return candidates[0];
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
@@ -726,7 +767,7 @@ class nb_tb_rob;
     ready[2] = vif.s_sta_ready;
     ready[3] = vif.s_std_ready;
     for (int p = 0; p < 4; p++) begin
-      if (port_hold[p] == null && $urandom_range(99) >= cfg.issue_idle_pct)
+      if (port_hold[p] == null && (oldest_first || $urandom_range(99) >= cfg.issue_idle_pct))
         port_hold[p] = choose(p);
       inst = port_hold[p];
       if (inst == null) continue;

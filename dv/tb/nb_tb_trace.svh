@@ -10,6 +10,7 @@ class nb_tb_trace_op extends nb_tb_op;
   bit [63:0] written;
   int        addr_dep;
   int        data_dep;
+  int        between;
 endclass
 
 // ----------------------------------------------------------------------------
@@ -18,7 +19,7 @@ endclass
 class nb_tb_trace;
 
   localparam int MEM_FIELDS = 16;
-  localparam int OP_FIELDS  = 14;
+  localparam int OP_FIELDS  = 15;
 
   string          name;
   string          path;
@@ -80,6 +81,7 @@ class nb_tb_trace;
     bit [63:0] pc;
     int        addr_dep;
     int        data_dep;
+    int        between;
     bit        known_kind;
     bit        known_size;
     nb_tb_trace_op op;
@@ -115,15 +117,16 @@ class nb_tb_trace;
       end else if (word == "END") begin
         if ($sscanf(text, "END %d", end_count) != 1) problem = "END line without a count";
       end else begin
-        count = $sscanf(text, "%d %s %h %d %h %d %h %d %d %h %h %h %d %d", index, kind_text,
+        count = $sscanf(text, "%d %s %h %d %h %d %h %d %d %h %h %h %d %d %d", index, kind_text,
                         vaddr, size_bytes, value, is_signed, func, aq, rl, data, written, pc,
-                        addr_dep, data_dep);
+                        addr_dep, data_dep, between);
         if (count != OP_FIELDS) problem = $sformatf("%0d of %0d op fields", count, OP_FIELDS);
         else if (index != ops.size())
           problem = $sformatf("op %0d where op %0d was due", index, ops.size());
         else if (end_count >= 0) problem = "op after END";
         else if (addr_dep >= index || data_dep >= index || addr_dep < -1 || data_dep < -1)
           problem = $sformatf("operand sources %0d and %0d are no older ops", addr_dep, data_dep);
+        else if (between < 0) problem = $sformatf("%0d instructions before the op", between);
         else begin
           op           = new();
           op.index     = index;
@@ -139,6 +142,7 @@ class nb_tb_trace;
           op.written   = written;
           op.addr_dep  = addr_dep;
           op.data_dep  = data_dep;
+          op.between   = between;
 
           // Random immediate, so that the AGU adds as well
           op.offset    = 64'($urandom_range(4095)) - 64'd2048;
@@ -227,6 +231,7 @@ class nb_tb_prog_run extends nb_tb_directed;
   virtual function bit choose_knobs();
     int value;
     if (!cfg.pick("prog")) return 0;
+    if (age_ordered) cfg.tlb_miss_pct = 0;
     if ($value$plusargs("TLB_MISS=%d", value)) cfg.tlb_miss_pct = value;
     if (age_ordered) begin
       cfg.issue_idle_pct = 0;
@@ -234,16 +239,19 @@ class nb_tb_prog_run extends nb_tb_directed;
       data_jitter_max    = addr_jitter_max + $urandom_range(4);
       $display("cfg: age-ordered issue, region delay 0 to %0d per %0d ops, jitter address 0 to %0d data 0 to %0d",
                REGION_DELAY_MAX, REGION_OPS, addr_jitter_max, data_jitter_max);
+      $display("cfg: frontend %0d instructions per cycle, DTLB misses on the first touch of a page",
+               nb_tb_rob::FRONTEND_WIDTH);
     end else
       $display("cfg: random issue, delay 0 to %0d, ports idle %0d%%", cfg.issue_delay_max,
                cfg.issue_idle_pct);
     return 1;
   endfunction
 
+  // The rate runs start with an empty DTLB, so every page misses once
   function void map_page(bit [51:0] vpn);
     if (gen.pagemap.pages.exists(vpn)) return;
     gen.pagemap.map(vpn, gen.fresh_ppn(), 1'b0, `NB_TLB_OK);
-    tlb.present[vpn] = 1'b1;
+    if (!age_ordered) tlb.present[vpn] = 1'b1;
   endfunction
 
   virtual function void build_program();
@@ -277,6 +285,19 @@ class nb_tb_prog_run extends nb_tb_directed;
       gen.expect_fault(trace.ops[i]);
       if (trace.ops[i].fault) $fatal(1, "trace: %s faults in the page map", trace.ops[i].describe());
       program_ops.push_back(trace.ops[i]);
+    end
+
+    // Instruction number of every op, for the frontend of the rate runs
+    if (age_ordered) begin
+      longint number;
+      number = 0;
+      foreach (trace.ops[i]) begin
+        number += trace.ops[i].between;
+        rob.inst_number[i] = number;
+        number++;
+      end
+      rob.frontend_on = 1'b1;
+      $display("trace: %0d instructions, %0d of them memory ops", number, trace.ops.size());
     end
     $display("trace: %s, %0d ops, %0d image bytes, %0d pages", trace.name, trace.ops.size(),
              trace.image.num(), gen.pagemap.pages.num());

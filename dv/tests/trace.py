@@ -331,7 +331,8 @@ def states(log):
 def record(op, before, after, pc):
     kind = op["kind"]
     line = dict(kind=kind, vaddr=0, size=0, value=0, signed=0, function=0,
-                aq=0, rl=0, data=0, written=0, pc=pc, addr_dep=-1, data_dep=-1)
+                aq=0, rl=0, data=0, written=0, pc=pc, addr_dep=-1, data_dep=-1,
+                between=op["between"])
     if kind in ("FENCE", "FENCE_TSO"):
         line["function"] = op["function"]
         return line
@@ -363,9 +364,10 @@ def memory_ops(log):
     """Yield memory ops in program order with the youngest load behind each operand.
 
     A register's source is the youngest load, LR, SC or AMO whose value reached it
-    through any chain of other instructions, or -1.
+    through any chain of other instructions, or -1. Each op also carries the count of
+    other instructions executed since the memory op before it.
     """
-    pending, executed, count = None, 0, 0
+    pending, executed, count, between = None, 0, 0, 0
     source = [-1] * 32
     for pc, registers, encodings in states(log):
         executed += 1
@@ -380,10 +382,13 @@ def memory_ops(log):
             rd, reads = register_flow(*encodings[pc])
             if rd != 0:
                 source[rd] = max((source[r] for r in reads), default=-1)
+            between += 1
             continue
 
         op["addr_dep"] = source[op["rs1"]] if "rs1" in op else -1
         op["data_dep"] = source[op["rs2"]] if "rs2" in op else -1
+        op["between"]  = between
+        between = 0
         if op.get("rd", 0) != 0:
             source[op["rd"]] = count
         count += 1
@@ -408,7 +413,8 @@ def write_trace(name, segments, ops, path):
         for count, op in enumerate(ops, 1):
             out.write(f"{count - 1} {op['kind']} {op['vaddr']:016x} {op['size']} {op['value']:016x} "
                       f"{op['signed']} {op['function']:02x} {op['aq']} {op['rl']} {op['data']:016x} "
-                      f"{op['written']:016x} {op['pc']:016x} {op['addr_dep']} {op['data_dep']}\n")
+                      f"{op['written']:016x} {op['pc']:016x} {op['addr_dep']} {op['data_dep']} "
+                      f"{op['between']}\n")
         out.write(f"END {count}\n")
     return count
 
@@ -429,13 +435,13 @@ def read_trace(path):
                 end = int(fields[1])
             elif fields[0] != "PROG":
                 keys = ("index", "kind", "vaddr", "size", "value", "signed", "function",
-                        "aq", "rl", "data", "written", "pc", "addr_dep", "data_dep")
+                        "aq", "rl", "data", "written", "pc", "addr_dep", "data_dep", "between")
                 if len(fields) != len(keys):
                     raise TraceError(f"{path.name}: {len(fields)} of {len(keys)} op fields")
                 op = dict(zip(keys, fields))
                 for key in keys[2:12]:
                     op[key] = int(op[key], 16)
-                for key in ("index", "addr_dep", "data_dep"):
+                for key in ("index", "addr_dep", "data_dep", "between"):
                     op[key] = int(op[key])
                 ops.append(op)
     return image, ops, end
@@ -471,6 +477,8 @@ def check(path):
             if source != -1 and not (0 <= source < position and
                                      ops[source]["kind"] in ("LOAD", "LR", "SC", "AMO")):
                 raise TraceError(f"{path.name} op {position}: {key} {source} is no older load")
+        if op["between"] < 0:
+            raise TraceError(f"{path.name} op {position}: {op['between']} instructions before it")
         kind = op["kind"]
         if kind in ("LOAD", "LR"):
             load(op)
