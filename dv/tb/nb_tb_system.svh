@@ -209,6 +209,9 @@ class nb_tb_system;
       env.rob    = new(vifs[h], env.cfg, env.golden);
       env.rob.board = sink;
       env.rob.hart  = h;
+
+      // The target run issues as an age-ordered scheduler does
+      env.rob.oldest_first = (test == "mp_target");
     end
   endfunction
 
