@@ -78,6 +78,11 @@ class nb_tb_rob;
   // Oldest due op first on every port, never an idle port with an op due
   bit               oldest_first;
 
+  // Load issues ahead of an older store address, by whether that store was due
+  int               loads_issued;
+  int               ahead_operand;
+  int               ahead_port;
+
   // Counts
   int               allocations;
   int               committed_loads;
@@ -758,9 +763,28 @@ class nb_tb_rob;
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
+  // A store address issued in the same cycle counts as resolved
+  function void count_ahead(nb_tb_inst load);
+    bit operand_late;
+    bit port_wait;
+    operand_late = 1'b0;
+    port_wait    = 1'b0;
+    foreach (window[i]) begin
+      if (window[i] == load) break;
+      if (window[i].wrong_path || !window[i].op.uses_store_port() || window[i].addr_issued)
+        continue;
+      if (cycle < window[i].addr_at) operand_late = 1'b1;
+      else port_wait = 1'b1;
+    end
+    loads_issued++;
+    if (operand_late) ahead_operand++;
+    else if (port_wait) ahead_port++;
+  endfunction
+
   function void issue();
     bit        ready[4];
     nb_tb_inst inst;
+    nb_tb_inst loads_now[$];
 
     ready[0] = vif.s_ld0_ready;
     ready[1] = vif.s_ld1_ready;
@@ -803,6 +827,7 @@ class nb_tb_rob;
         note($sformatf("issue port %0d %h %s", p, inst.tag, inst.op.describe()));
         if (p == 3) inst.data_issued = 1'b1;
         else begin
+          if (p < 2) loads_now.push_back(inst);
           inst.addr_issued = 1'b1;
           inst.pipe        = p;
           if (inst.op.crosses_line() && split_inst == null &&
@@ -814,6 +839,7 @@ class nb_tb_rob;
         port_hold[p] = null;
       end
     end
+    foreach (loads_now[i]) count_ahead(loads_now[i]);
   endfunction
 
   // ------------------------------------------------------------------------

@@ -404,6 +404,9 @@ class nb_tb_system;
       if (loads[h] > 0)
         $display("target: hart %0d replays %0d.%0d%% of %0d committed loads", h,
                  replays[h] * 100 / loads[h], (replays[h] * 1000 / loads[h]) % 10, loads[h]);
+      $display("issue: hart %0d, %0d load issues, %0d ahead of an older store address (%0d with its address operand not ready, %0d waiting for the store-address port)",
+               h, harts[h].rob.loads_issued, harts[h].rob.ahead_operand + harts[h].rob.ahead_port,
+               harts[h].rob.ahead_operand, harts[h].rob.ahead_port);
     end
     if (total_loads == 0) nb_tb_fail("target: no committed loads");
     else begin
