@@ -60,15 +60,6 @@ known. Each one measures a requirement that the design does not meet yet.
    * - No.
      - Test
      - Measured and cause
-   * - KT-1
-     - ``top.replay_port.rvwmo.94``
-     - Replay reads in 20.0% of the steady cycles under the replay-all filter
-       (target 90%), 0.20 loads committed per cycle, because one load replays
-       at a time (KW-4).
-   * - KT-2
-     - ``top.replay_younger.rvwmo.97``, ``top.replay_younger.tso.98``
-     - No squash had a younger replay read in flight (0 of 16), for the same
-       cause as KT-1.
    * - KT-3
      - ``prog_rate.memmove.rvwmo.113``
      - 437 replays per thousand committed loads (target 50, seeds 113 and 201
@@ -95,6 +86,10 @@ known. Each one measures a requirement that the design does not meet yet.
        committed loads (target at most 25%), and 47.1% with random
        invalidations off. Most replays come from loads issued ahead of
        unresolved older stores.
+   * - KT-8
+     - ``top.head_reservation.rvwmo.123``, ``top.head_reservation.tso.124``
+     - An SC after its LR, with no AMO between them and no invalidation of its
+       line, returns 1 where the specification gives 0.
 
 1.3 Weaknesses
 --------------
