@@ -117,12 +117,15 @@ else
 test: regress
 endif
 
+# A program named by another folder is looked up by name among the test cases
 PROG_DIR   := $(BUILD)/prog
+PROG_SRC    = $(or $(wildcard $(PROG)),$(wildcard dv/tests/cases/$(notdir $(PROG))))
 PROG_TRACE  = $(PROG_DIR)/$(basename $(notdir $(PROG))).trace
 
 single:
 	@mkdir -p $(BUILD)/single
-	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG))
+	$(if $(PROG),$(if $(PROG_SRC),,$(error no program $(PROG))))
+	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG_SRC))
 	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
 	  +TEST=$(or $(TEST),$(if $(PROG),prog_rate,$(if $(LITMUS),litmus,mp_random))) \
 	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
