@@ -25,12 +25,15 @@ STREAM_SIZE = 1 << 16
 UNITS = [
     ("queue_ctrl",   ["nb_lsu_queue_ctrl.v"],                         "queue_ctrl"),
     ("agu",          ["nb_lsu_agu.v"],                                "load_pipe"),
-    ("store_queue",  ["nb_lsu_store_queue.v"],                        "store_queue"),
-    ("load_pipe",    ["nb_lsu_load_pipe.v"],                          "load_pipe"),
-    ("load_queue",   ["nb_lsu_load_queue.v"],                         "load_queue"),
+    ("store_queue",  ["nb_lsu_store_queue.v", "nb_lsu_sq_address_pipe.v", "nb_lsu_sq_search.v"], "store_queue"),
+    ("load_pipe",    ["nb_lsu_load_pipe.v", "nb_lsu_load_pipe_addr.v", "nb_lsu_load_pipe_merge.v"], "load_pipe"),
+    ("load_queue",   ["nb_lsu_load_queue.v", "nb_lsu_load_queue_entries.v", "nb_lsu_load_queue_issue.v",
+                      "nb_lsu_load_queue_order.v", "nb_lsu_load_queue_window.v",
+                      "nb_lsu_load_queue_values.v", "nb_lsu_load_queue_head.v"], "load_queue"),
     ("store_sets",   ["nb_lsu_store_sets.v"],                         "store_sets"),
-    ("replay",       ["nb_lsu_replay.v"],                             "replay"),
-    ("store_buffer", ["nb_lsu_store_buffer.v", "nb_lsu_head_ops.v"],  "store_buffer"),
+    ("replay",       ["nb_lsu_replay.v", "nb_lsu_replay_filter.v", "nb_lsu_replay_cmp.v"], "replay"),
+    ("store_buffer", ["nb_lsu_store_buffer.v", "nb_lsu_sb_write.v", "nb_lsu_sb_search.v",
+                      "nb_lsu_head_ops.v"], "store_buffer"),
     ("regs",         ["nb_lsu_regs.v"],                               "regs"),
 ]
 
