@@ -554,8 +554,10 @@ class nb_tb_head_ops extends nb_tb_head_base;
 
     if (reservation) begin
       // LR, then the SC after an invalidation of the reserved line, of another line, or of
-      // none. In the last three groups an AMO elsewhere comes between them, and its unlock
-      // of the reserved line clears the reservation, so the SC fails whatever is invalidated.
+      // none. With nothing between them the lock holds the invalidation of the reserved line
+      // back until the SC, so every SC succeeds in time. In the last three groups an AMO
+      // elsewhere comes between them, and its unlock of the reserved line clears the
+      // reservation, so the SC fails whatever is invalidated.
       for (int g = 0; g < 6; g++) begin
         line  = warm_line(2, 1);
         other = warm_line(2, 2);
@@ -569,7 +571,7 @@ class nb_tb_head_ops extends nb_tb_head_base;
         add_group(KIND_INVALIDATE, lr, 1'b0, -1, -2, sc);
         inv_mode[$] = g % 3;
         inv_line[$] = (g % 3 == 1) ? third : line;
-        if (g % 3 == 0 || g >= 3) sc_expect[sc] = 1;
+        if (g >= 3) sc_expect[sc] = 1;
         else expect_sc_in_time(sc, lr);
       end
       return;
@@ -816,18 +818,25 @@ class nb_tb_head_ops extends nb_tb_head_base;
       return;
     end
 
-    // After the AMO has moved the lock away, invalidate and then send the SC
+    // Once the LR, or the AMO that moved the lock away, has its value, invalidate and then
+    // send the SC
     if (kind[index] == KIND_INVALIDATE) begin
-      amo = lr + 1;
-      if (!late_at.exists(amo) || remote_pending) return;
+      amo = (program_ops[lr + 1].kind == `NB_OP_AMO) ? lr + 1 : -1;
+      if (!late_at.exists(amo < 0 ? lr : amo) || remote_pending) return;
       armed = 1'b1;
       if (inv_mode[index] == 2) begin
         release_op(other_of[index], cycle + 1);
         return;
       end
       paddr          = golden.paddr_of(inv_line[index]);
-      if (l1d.locked && l1d.locked_line == paddr[`NB_PA_W-1:6])
-        nb_tb_fail("testbench: the reserved line is still locked after the AMO");
+
+      // The L1D holds an invalidation of the locked line until the SC's unlock
+      if (l1d.holds_lock(paddr[`NB_PA_W-1:6])) begin
+        if (amo >= 0) nb_tb_fail("testbench: the reserved line is still locked after the AMO");
+        l1d.external_invalidate(paddr[`NB_PA_W-1:6]);
+        release_op(other_of[index], cycle + 4);
+        return;
+      end
       remote_paddr   = paddr;
       remote_bytes   = 0;
       remote_pending = 1'b1;
@@ -913,6 +922,7 @@ class nb_tb_head_ops extends nb_tb_head_base;
              misses, sc_expect.num(), slow_drains);
     if (reservation) begin
       if (inv_done == 0) nb_tb_fail("no reserved line was invalidated");
+      if (l1d.deferrals == 0) nb_tb_fail("no invalidation of a reserved line was held by its lock");
     end else begin
       if (holds_checked < 20) nb_tb_fail($sformatf("only %0d head ops held", holds_checked));
       if (misses == 0) nb_tb_fail("no older store missed, the drain was never waited for");
