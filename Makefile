@@ -47,12 +47,12 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               random_nrm.rvwmo.67 random_nrm.tso.68 random_no_reorder.rvwmo.69 \
               random_replay_all.tso.69 \
               head_ops.rvwmo.121 head_ops.tso.122 head_faults.rvwmo.125 head_faults.tso.126 \
-              head_flush.rvwmo.129 head_flush.tso.130 head_regs.rvwmo.131 head_regs.tso.132
+              head_flush.rvwmo.129 head_flush.tso.130 head_regs.rvwmo.131 head_regs.tso.132 \
+              head_reservation.rvwmo.123 head_reservation.tso.124
 
 # Top-level tests listed as known issues, kept out of the coverage runs until they pass
 TOP_OPEN_TESTS := replay_port.rvwmo.94 replay_younger.rvwmo.97 replay_younger.tso.98 \
-              head_reservation.rvwmo.123 head_reservation.tso.124 head_io_atomic.rvwmo.127 \
-              head_io_atomic.tso.128
+              head_io_atomic.rvwmo.127 head_io_atomic.tso.128
 
 # Program traces through the LSU, then the replay-rate target on each program
 PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \
