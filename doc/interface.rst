@@ -354,9 +354,10 @@ miss with an MSHR, keeps the returned data under it, and reports a fill of that
 MSHR when the data is there. The LSU then repeats the request with
 ``m_l1rp_req_mshr_valid`` and the MSHR, and the L1D answers hit with the kept data
 without a new device access. A locked read gains write permission for the line and
-defers every external invalidation of it until a line write with unlock. Before
-it grants a new lock on a line the L1D performs the invalidations it deferred for
-that line. The LSU holds at most one lock, and it always unlocks a held line
+defers every external invalidation of it until a line write with unlock. A
+deferred invalidation is reported no earlier than the cycle of the response that
+answers the unlocking write. Before it grants a new lock on a line the L1D
+performs the invalidations it deferred for that line. The LSU holds at most one lock, and it always unlocks a held line
 before it sends another locked read.
 
 4.3 Line-Write Port

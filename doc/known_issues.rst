@@ -23,26 +23,13 @@ project.
    * - No.
      - Item
      - Reason or state
-   * - NB-5
+   * - NB-1
      - Unbounded proofs of forwarding, the replay rule and head progress
      - ``make formal`` proves load queue order by induction and checks the
        other three properties to depths 8, 12 and 24 only (head progress bound
        11 cycles). The replay proof stops at depth 12 because each step of the
        replay pipeline roughly triples its run time.
-   * - NB-6
-     - ``make pnr`` of the whole block
-     - ``make pnr`` lays out queue control at full size (routed, no DRC,
-       setup +1,314.7 ps and hold +12.0 ps over the WC and BC corners, routed
-       netlist equal to the RTL with registers compared by function). The
-       other units, the reduced-size build of the whole block, the gate-level
-       run from X and the top-level test on the netlist are not done.
-   * - NB-7
-     - Two-hart directed tests of DR-03, DR-05, DR-06 and SR-2, and a slow
-       uncached device for SR-4
-     - The two-hart testbench runs random traffic and the litmus shapes. The
-       directed tests are not written yet. The unit tests and the protocol
-       models cover the rules.
-   * - NB-8
+   * - NB-2
      - Resets, faults and agent readers in two-hart runs
      - The two-hart random runs use neither resets nor faults, and agents act
        only as the IRIW writers.
@@ -60,36 +47,36 @@ known. Each one measures a requirement that the design does not meet yet.
    * - No.
      - Test
      - Measured and cause
-   * - KT-3
+   * - KT-1
      - ``prog_rate.memmove.rvwmo.113``
-     - 437 replays per thousand committed loads (target 50, seeds 113 and 201
-       to 203 give 437 to 501). The byte-copy loops reach the single
-       store-address port at two stores per cycle, so younger loads issue
-       ahead of the store backlog and carry the unresolved flag.
-   * - KT-4
+     - 193.9 replays per thousand committed loads (target 50, other seeds 102
+       to 217). The byte-copy loops allocate about eight stores per seven
+       cycles through the eight-wide frontend, above the single store-address
+       port, so younger loads issue ahead of unresolved older stores and
+       carry the unresolved flag.
+   * - KT-2
      - ``prog_rate.list_walk.rvwmo.114``
-     - 121 per thousand (121 to 153). The stores to each node and the load of
-       the next pointer wait for the same pointer load, and the load often
-       issues first.
-   * - KT-5
+     - 91.8 per thousand (other seeds 87 to 149). The stores to each node and
+       the load of the next pointer take their address from the same pointer
+       load, and the load often issues first.
+   * - KT-3
      - ``prog_rate.producer_consumer.rvwmo.117``
-     - 341 per thousand (272 to 341). The ring-slot store takes its address
-       from a just-loaded index, and the next load of the index issues before
-       it.
-   * - KT-6
-     - ``prog_rate.store_loop.rvwmo.115``
-     - 50.3 per thousand (7 of 139 loads, up to 86 on other seeds). Scattered
-       stores keep the store-address port busy, so younger loads pass them.
-   * - KT-7
+     - 219.7 per thousand (other seeds 184 to 278). The ring-slot store takes
+       its address from a just-loaded index through a multiply, and the next
+       load of the index issues ahead of it.
+   * - KT-4
      - ``top.mp_target.rvwmo.47``
-     - Two-hart traffic with one invalidation per 50 cycles replays 51.7% of
-       committed loads (target at most 25%), and 47.1% with random
-       invalidations off. Most replays come from loads issued ahead of
-       unresolved older stores.
-   * - KT-8
-     - ``top.head_reservation.rvwmo.123``, ``top.head_reservation.tso.124``
-     - An SC after its LR, with no AMO between them and no invalidation of its
-       line, returns 1 where the specification gives 0.
+     - Two-hart traffic with one invalidation per 50 cycles replays 45.1% of
+       committed loads (target at most 25%) with age-ordered issue. About a
+       fifth of load issues go ahead of an older store whose address is not
+       issued yet, mostly because the store-address port is behind.
+
+The replay-rate misses share one cause. The no-unresolved-store filter replays
+every load that passed an unresolved older store, whatever the store's address
+turns out to be. A filter that also compares the address (for example a store
+vulnerability window indexed by address) would remove most of these replays, but
+it is not among the filter combinations that the block is built on, and it would
+need its own design review.
 
 1.3 Weaknesses
 --------------
@@ -124,18 +111,20 @@ corruption or hangs seen in any run.
      - The id shares the store pointer field. A load can wake early, never
        late.
    * - KW-7
-     - The testbench L1D asserts rules 1, 2 and 4 of the interface and meets
-       rules 3 and 5 by construction, never invalidates a locked line, and does
-       not report permission gains as fills (model finding MF-1)
-     - Deferred invalidations and the no-recent-miss filter are therefore not
-       exercised at the top level.
+     - The testbench L1D meets interface rules 3 and 5 by construction and does
+       not assert them, and in two-hart runs a write to a line that the other
+       hart holds locked is refused rather than deferred
+     - Deferred invalidation of a locked line is exercised by the model's own
+       random invalidations, which change no data.
    * - KW-9
-     - The replay check pointer loop (from the LQ head pointer to the check
-       register) is the worst path of the block, and every register-to-register
-       path within 20 ps of the limit starts at the LQ head pointer
-     - +11.6 ps with ideal clocks and fan-out wires, +124 ps by the layout
-       estimate (``make synth``). Met in synthesis, not yet after layout of the
-       whole block.
+     - The store-address add (from ``s_sta_offset`` to the S1 address register)
+       misses the clock by 128 ps with ideal clocks and fan-out wires, and the
+       replay check and read pointers and the re-issue pick, all starting at
+       the LQ head pointer, are the worst register-to-register paths
+     - +116 ps by the layout estimate (``make synth``), and the same add met
+       with +125 ps in an earlier run, so it sits at the edge of synthesis's
+       area-for-time trade-off. The reduced-size layout (``make pnr``) meets
+       the clock at both corners.
    * - KW-10
      - In the cycle after a flush the load queue window still reports the
        removed entries as valid
@@ -163,3 +152,29 @@ corruption or hangs seen in any run.
      - A filter write while loads are in flight can make a load at compare need
        a read that it was not given
      - It is read again through every stage, one rewind per write.
+   * - KW-15
+     - IO loads are left out of the two-hart constraint graph
+     - A device read returns a value that no store wrote. Each hart's reference
+       checks it against its own device read.
+   * - KW-16
+     - The testbench DTLB answers a fault as a miss half the time, with only
+       its background walk to retry it
+     - In random runs a fault can be recorded about 300 cycles late.
+       ``top.head_faults`` drives faulting answers as hits and checks the exact
+       timing.
+   * - KW-17
+     - The ROB model and the generator check the fault address of a split access
+       leniently (either half's address)
+     - Only ``top.head_faults`` checks the exact rule of the interface.
+   * - KW-18
+     - ``make pnr`` lays out the whole block at reduced sizes (LQ 4, SQ 4, store
+       buffer 2, SSIT 64, LFST 8, 4-bit epochs), which is 50,507 cells after
+       synthesis, above the 40,000 aimed at
+     - About 24,000 cells sit in logic whose size does not follow the
+       parameters. Every array is below the macro threshold at these sizes, so
+       no register-file macro is placed.
+   * - KW-19
+     - The gate-level run of ``make pnr`` covers one test (``random``, RVWMO,
+       seed 1) on the synthesized netlist
+     - The routed netlist is proved equal to the RTL but not simulated. The
+       equivalence check pairs registers by function, not by name.
