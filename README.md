@@ -38,8 +38,11 @@ structure is searched by a store address or a snoop address. The memory model
 
 | Command | What it does |
 |---|---|
-| `make test` | Unit and top-level regression on fixed seeds |
-| `make test MODE=tso SEED=17` | One constrained-random run |
+| `make test` | Unit and top-level regression on fixed seeds, with the target measurements |
+| `make test MODE=tso SEED=17` | One constrained-random run of two harts, checked by the constraint graph |
+| `make test LITMUS=sb MODE=rvwmo` | One litmus shape (`mp`, `sb`, `lb`, `corr`, `2+2w`, `iriw`) run 10,000 times (`ITER=`), with its outcome histogram |
+| `make test PROG=sw/memmove.S` | Build a test program, run it on the ISA simulator, and feed its memory stream through the LSU in random issue order |
+| `make test TEST=<name> MODE=<mode> SEED=<n>` | Any named test of the regression |
 | `make lint` | Verilator and slang on the shipped builds |
 | `make elab` | Elaboration check for latches, loops and undriven nets |
 | `make model` | Murphi protocol models (needs the rumur package) |
@@ -47,7 +50,13 @@ structure is searched by a store address or a snoop address. The memory model
 | `make mutants` | Thirty one-line RTL faults against the unit tests |
 | `make coverage` | Line and branch coverage of the RTL from the top-level tests |
 | `make synth` | Synthesis of the full-size design at 360 MHz |
+| `make pnr` | Layout of the whole block at reduced sizes, with sign-off checks (outside CI) |
 | `make progs` | Build the test programs and check their traces |
+
+Test programs are kept in `dv/tests/cases/`, and `PROG=` finds a program there
+by its name when the path given does not exist. Every run prints replays per
+thousand committed loads, forwarding hits, stalls and squashes by cause, for
+each hart.
 
 ## Documents
 
@@ -55,29 +64,37 @@ structure is searched by a store address or a snoop address. The memory model
 - `doc/registers.rst`: register map. The C header is `sw/include/nb_lsu_regs.h`.
 - `doc/design_review.rst`: review findings and the tests that cover them.
 - `doc/known_issues.rst`: failing tests, missed targets and features not yet built.
+- `dv/tb/README.rst`: the two-hart testbench and its constraint-graph scoreboard.
+- `dv/tests/README.rst`: program traces and the issue models of the program runs.
+- `pnr/README.rst`: the layout flow and the reduced sizes it takes.
 
 ## Measured results
 
-The table below gives the figures measured so far and the make target that
-measured each. The block's performance targets (load-to-use, commit rate and
-replay rates) are not measured yet and are listed in `doc/known_issues.rst`.
+Each figure below names the make target that measured it. The performance
+targets are the requirements' figures.
 
-| Figure | Value | Target |
+| Figure | Value | Target or make target |
 |---|---|---|
-| Regression (unit, top-level in both simulators, checker self-test) | 41 of 41 pass | `make test` |
+| Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 122 pass, 6 fail as listed in the known issues | `make test` |
+| Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
+| Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
+| Replays, ISA-simulator programs with no invalidations, per thousand committed loads | memmove 193.9, list_walk 91.8, producer_consumer 219.7, store_loop 35.9, atomic_counter 40.6 | at most 50, `make test` (`prog_rate.*`) |
+| Replays under two-hart traffic with one invalidation per 50 cycles | 45.1% of committed loads | at most 25%, `make test TEST=mp_target SEED=47` |
+| Replay-port use under the replay-all filter, always-hitting loads | replay reads in 100.0% of steady cycles, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
+| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome | `make test LITMUS=mp MODE=tso` |
+| Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
 | Lint (Verilator -Wall, slang) at full size and four-entry queues | clean | `make lint` |
 | Elaboration check (latches, loops, undriven or multiply driven nets) | clean | `make elab` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
-| Protocol model, load pipe, replay stage and store buffer | 539,965 states, no error | `make model` |
-| Formal, load queue program order at four entries | proved (k-induction) | `make formal` |
-| Formal, forwarding, replay rule and head progress at four entries | bounded, depths 8, 20 and 24 | `make formal` |
-| Mutants, thirty one-line faults across the units | 30 of 30 killed | `make mutants` |
-| RTL line and branch coverage, top-level tests in Verilator | lines 99.7%, branches 98.5% (1,879 lines and 661 branches carry points) | `make coverage` |
-| Synthesis at 360 MHz, ASAP7 slow corner: cells | 391,029 (73,949 registers, 2 macros) | `make synth` |
-| Synthesis: area | 56,123 um2 | `make synth` |
-| Synthesis: worst setup slack, ideal clock and fan-out wires | -358 ps (flush age compares from `s_head_tag`) | `make synth` |
-| Synthesis: worst setup slack, layout estimate | +128 ps (replay check pointer) | `make synth` |
-| Random traffic, RVWMO, seed 1: replays per thousand committed loads | 520 (random issue order, unresolved stores) | `make test` |
+| Protocol model, load pipe, pipelined replay and store buffer | 772,079 states, no error | `make model` |
+| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 389,695 cells (74,132 registers, 2 macros), 56,149 um2 | `make synth` |
+| Synthesis: worst setup slack, ideal clock and fan-out wires | -128 ps (store-address add) | `make synth` |
+| Synthesis: worst setup slack, layout estimate | +116 ps | `make synth` |
+| Layout at reduced sizes: cells after synthesis and after layout | 50,507 and 64,078 | `make pnr` |
+| Layout: worst setup slack WC / BC | +86.7 ps / +1,357.0 ps | `make pnr` |
+| Layout: worst hold slack WC / BC | +54.6 ps / +23.7 ps | `make pnr` |
+| Layout: routed nets, unrouted nets, DRC violations | 66,136, 0, 0 | `make pnr` |
+| Layout: routed netlist against the RTL; synthesized netlist from X | equivalent; test passes with every control output known | `make pnr` |
 
 ## Tools
 
