@@ -29,7 +29,7 @@ structure is searched by a store address or a snoop address. The memory model
 - Two loads and one store address per cycle, four-wide allocation and commit.
 - Two 4-stage load pipes with speculative wakeup, cancel and a 4-cycle load-to-use.
 - Store-to-load forwarding from the youngest older covering store, two-stage search.
-- In-order check with the value-based replay filters and a 2-cycle squash.
+- In-order check with the value-based replay filters, one replay read per cycle and a 2-cycle squash.
 - Committed store buffer of eight lines, coalescing in RVWMO, ordered in TSO.
 - FENCE, FENCE.TSO, LR/SC, AMOs and IO loads executed at the head.
 - APB registers for the mode, the filter, the predictor and event counters.
