@@ -110,12 +110,6 @@ corruption or hangs seen in any run.
        on its low bits only
      - The id shares the store pointer field. A load can wake early, never
        late.
-   * - KW-7
-     - The testbench L1D meets interface rules 3 and 5 by construction and does
-       not assert them, and in two-hart runs a write to a line that the other
-       hart holds locked is refused rather than deferred
-     - Deferred invalidation of a locked line is exercised by the model's own
-       random invalidations, which change no data.
    * - KW-9
      - The store-address add (from ``s_sta_offset`` to the S1 address register)
        misses the clock by 128 ps with ideal clocks and fan-out wires, and the
@@ -178,3 +172,9 @@ corruption or hangs seen in any run.
        seed 1) on the synthesized netlist
      - The routed netlist is proved equal to the RTL but not simulated. The
        equivalence check pairs registers by function, not by name.
+   * - KW-20
+     - The testbench L1D meets interface rules 3 and 5 by construction and does
+       not assert them, and in two-hart runs a write to a line that the other
+       hart holds locked is refused rather than deferred
+     - Deferred invalidation of a locked line is exercised by the model's own
+       random invalidations, which change no data.
