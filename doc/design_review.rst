@@ -10,7 +10,7 @@ were given only the requirements and the plan. They worked concrete cases throug
 it and reported faults they could show. A second review of the plan added six
 cases, and the two protocol models (``make model``) found four more. The change
 from one replay at a time to the replay pipeline was reviewed in the same way and
-added seven cases. Each finding
+added eight cases. Each finding
 names the failing case, its severity, the fix and the test or run that covers it.
 Tests are named as the regression names them (``make test``). Where the covering
 test is not yet written, the finding says so, and the gap is also listed in the
@@ -210,7 +210,7 @@ fault in the design as built, and the reason is given in place of a fix.
    * - PR-5
      - The replay epoch counted at request also counts the load's own read and reads of younger loads, so under no-reorder every load read ahead replays.
      - Extra replays
-     - The replay stamp is compared with the replay epoch when the read pointer selects the load, plus a read of an older load leaving in that cycle.
+     - The replay epoch counts only reads taken at compare (PR-8), which always belong to older loads. The select also counts older reads still in flight.
      - ``unit.replay`` (load needing none between replayed loads, older-replay cases)
    * - PR-6
      - Replay epoch wraps while a load is in L1 to L3 and no flag is set, so after a full period the load reads as unreordered.
@@ -222,3 +222,8 @@ fault in the design as built, and the reason is given in place of a fix.
      - Undefined outcome
      - A squash and late result whose load is removed by a flush in the same cycle are not sent.
      - Replay checker (no squash of a removed load), ``unit.replay`` (flushes aimed at loads in flight)
+   * - PR-8
+     - Reads dropped after a miss, a mismatch or a rewind, and reads of loads that pass needing none, advance the replay epoch, so loads count as reordered for reads whose data was never used (``top.random.rvwmo.1`` replays 634 loads per thousand).
+     - Target missed
+     - The replay epoch counts a read when compare takes it. The select counts older reads still in flight as taken, and loads in flight are marked when an older read is taken.
+     - ``unit.replay`` (dropped read marks nothing, read sent again after a miss marks earlier loads, epoch checked against every pass), ``make formal`` replay proof (reordered only by taken reads)

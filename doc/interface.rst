@@ -439,7 +439,7 @@ executed), an unresolved flag (an older store address had not translated), a
 snoop stamp per line touched (the value of the snoop epoch bucket of that line),
 a fill stamp (the fill epoch) and a replay stamp (the replay epoch). Each
 invalidation increments the bucket of its line, each fill increments the fill
-epoch, and each replay request increments the replay epoch. A load completing in
+epoch, and each replay read taken at compare increments the replay epoch. A load completing in
 the other pipe in the same cycle counts as executed. LR, SC, AMO, FENCE,
 FENCE.TSO and IO loads count as not executed until they complete at the head.
 
@@ -498,11 +498,20 @@ replayed loads sends one read per cycle.
 A head-op read always takes the port, and the replay request waits in its stage.
 A split load sends its two reads in consecutive cycles, first line first.
 
+The replay epoch counts only reads whose data is used, which are the reads of
+loads that need a replay and reach the compare stage with every line hit, so a
+read dropped after a miss, a mismatch or a rewind is not counted and the read
+sent again counts when it is taken. A load that executed before a taken read of
+an older load counts as reordered, and one that executed while that read was in
+flight may count it too.
+
 The filter is applied again at the compare stage, after every older load has
-passed. The replay stamp is checked against the replay epoch taken when the read
-pointer selected the load, so only reads of older loads make it count as
-reordered. Snoop and fill events that arrive while the load is in flight are
-applied to it directly. The compare stage then does one of the following:
+passed. The replay stamp is checked against the replay epoch when the read
+pointer selects the load, and the select counts every older read still in flight
+as taken. At compare the load counts as reordered only when its stamp differed
+at the select or an older read was taken since. Snoop and fill events that
+arrive while the load is in flight are applied to it directly. The compare stage
+then does one of the following:
 
 - A load that needs no replay passes, and a read sent for it is dropped.
 - A load whose read hit and matches passes.

@@ -437,6 +437,7 @@ module nb_lsu_fv_replay #(
     logic [      3:0] commit_hit;
     logic [      3:0] exec_hit;
     logic             resp_credit;
+    logic [      3:0] taken_older;
 
     assign inv_page_off = {inv_line[5:0], 6'b000000};
     assign inv_bucket   = `NB_BUCKET_OF(inv_page_off);
@@ -509,7 +510,7 @@ module nb_lsu_fv_replay #(
                 snoop_seen[i] <= inv_valid && ((inv_bucket == b0) ||
                                                (exec_split[i] && (inv_bucket == b1)));
                 fill_seen[i]  <= fill_valid;
-                rpl_seen[i]   <= own_req && in_queue[req_idx] && (head_offset[req_idx] < head_offset[i]);
+                rpl_seen[i]   <= taken_older[i];
                 got_lo[i]     <= 1'b0;
                 got_hi[i]     <= 1'b0;
             end else begin
@@ -518,8 +519,7 @@ module nb_lsu_fv_replay #(
                                  (inv_valid && ((inv_bucket == bucket0[i]) ||
                                                 (split[i] && (inv_bucket == bucket1[i]))));
                 fill_seen[i]  <= fill_seen[i] || fill_valid;
-                rpl_seen[i]   <= rpl_seen[i] ||
-                                 (own_req && in_queue[req_idx] && (head_offset[req_idx] < head_offset[i]));
+                rpl_seen[i]   <= rpl_seen[i] || taken_older[i];
                 if (younger_than_req[i]) begin
                     got_lo[i] <= 1'b0;
                     got_hi[i] <= 1'b0;
@@ -552,6 +552,19 @@ module nb_lsu_fv_replay #(
                           (filter == `NB_FILTER_NUS_NRM) ? fill_seen[i] : 1'b1;
             need[i]     = !nocheck[i] && (reord[i] || rpl_seen[i]) && (unres[i] || changed);
             replayed[i] = got_lo[i] && (!split[i] || got_hi[i]);
+        end
+    end
+
+    // An older load passing on its replay took a read performed after this
+    // load executed. A read that is dropped or sent again marks nothing.
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            taken_older[i] = 1'b0;
+            for (int j = 0; j < 4; j++) begin
+                if (passing[j] && need[j] && replayed[j] && in_queue[j] &&
+                    (head_offset[j] < head_offset[i]))
+                    taken_older[i] = 1'b1;
+            end
         end
     end
 

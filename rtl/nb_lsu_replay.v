@@ -199,6 +199,8 @@ module nb_lsu_replay #(
     wire                older_replayed;
     wire [         3:0] need_replay;
     wire                rpl_issue;
+    wire                rpl_taken;
+    wire                rpl_pending;
     wire                live;
 
     // Nothing is requested, accepted or reported while in reset
@@ -213,7 +215,8 @@ module nb_lsu_replay #(
         .s_ev_inv_valid (s_ev_inv_valid),
         .s_ev_inv_line  (s_ev_inv_line),
         .s_ev_fill_valid(s_ev_fill_valid),
-        .rpl_issue      (rpl_issue),
+        .rpl_taken      (rpl_taken),
+        .rpl_pending    (rpl_pending),
         .snoop_epochs   (snoop_epochs),
         .fill_epoch     (fill_epoch),
         .rpl_epoch      (rpl_epoch),
@@ -329,7 +332,6 @@ module nb_lsu_replay #(
 
     // First line of a split load, kept for its compare
     reg                     lo_sent_reg;
-    reg                     lo_older_reg;
     reg                     lo_hit_reg;
     reg                     lo_miss_reg;
     reg                     lo_filled_reg;
@@ -374,6 +376,9 @@ module nb_lsu_replay #(
             end
             if (s_ev_fill_valid) begin
                 chg_update[C_FILL] = 1'b1;
+            end
+            if (rpl_taken) begin
+                chg_update[C_OLDER] = 1'b1;
             end
         end
     endfunction
@@ -428,9 +433,9 @@ module nb_lsu_replay #(
     assign r0_first_line = r0_read && win_split[0] && !lo_sent_reg;
     assign r0_advance = r0_load && !r0_first_line;
 
-    // A request leaving in this cycle belongs to an older load, or to the
-    // first line of this one, whose own flag was taken a cycle earlier.
-    assign r0_older = lo_sent_reg ? lo_older_reg : (older_replayed || rpl_issue);
+    // The replay epoch counts only reads taken at compare, so it never holds
+    // this load's own first line or a younger load's dropped read.
+    assign r0_older = older_replayed || rpl_taken;
 
     assign r0_info = {
         det_tag,
@@ -682,9 +687,6 @@ module nb_lsu_replay #(
         end else begin
             rq_chg_reg <= chg_update(rq_chg_reg, rq_info_reg);
         end
-        if (r0_first_line) begin
-            lo_older_reg <= r0_chg[C_OLDER];
-        end
 
         // store buffer bytes and premature value
         s1_read_reg    <= rq_read_reg;
@@ -747,6 +749,16 @@ module nb_lsu_replay #(
     // ========================================================================
     assign rpl_issue           = live && rq_go && rq_read_reg;
 
+    // Reads taken at compare advance the replay epoch. A flush in the same
+    // cycle is ignored here to keep the flush compare off the epoch path,
+    // because the extra count can only mark loads the flush removes.
+    assign rpl_taken           = live && s3_valid_reg && s3_need && s3_data;
+
+    // Reads of older loads still in flight may be taken, so the select
+    // decision counts them as taken to avoid a rewind at compare.
+    assign rpl_pending         = (rq_valid_reg && rq_read_reg) || (s1_valid_reg && s1_read_reg) ||
+                                 (s2_valid_reg && s2_read_reg) || (s3_valid_reg && s3_read_reg);
+
     // premature value, read as the load's last request leaves
     assign val_rd_en           = rpl_issue && rq_last_reg;
     assign val_rd_idx          = rq_idx_reg;
@@ -781,7 +793,7 @@ module nb_lsu_replay #(
     assign train_load_ssit     = late_ssit_reg;
     assign train_store_ssit    = late_unres_ssit_reg;
 
-    assign cnt_replay          = s3_live && s3_need && s3_data;
+    assign cnt_replay          = rpl_taken && !s3_removed;
     assign cnt_squash_unres    = squash_fire && late_unres_reg && !late_epoch_reg;
     assign cnt_squash_epoch    = squash_fire && !late_unres_reg && late_epoch_reg;
     assign cnt_squash_both     = squash_fire && late_unres_reg && late_epoch_reg;

@@ -12,11 +12,12 @@ module nb_lsu_replay_filter #(
     // configuration
     input wire [`NB_FILTER_W-1:0] filter,
 
-    // L1D events and own replay requests
+    // L1D events and own replay reads
     input wire                  s_ev_inv_valid,
     input wire [`NB_LINE_W-1:0] s_ev_inv_line,
     input wire                  s_ev_fill_valid,
-    input wire                  rpl_issue,
+    input wire                  rpl_taken,
+    input wire                  rpl_pending,
 
     // counters
     output wire [`NB_BUCKETS*EPOCH_W-1:0] snoop_epochs,
@@ -103,7 +104,7 @@ module nb_lsu_replay_filter #(
             if (s_ev_fill_valid) begin
                 fill_epoch_reg <= fill_epoch_reg + EPOCH_ONE;
             end
-            if (rpl_issue) begin
+            if (rpl_taken) begin
                 rpl_epoch_reg <= rpl_epoch_reg + EPOCH_ONE;
             end
         end
@@ -111,7 +112,7 @@ module nb_lsu_replay_filter #(
 
     // A wrap pulses in the cycle of the increment that returns the counter to zero
     assign fill_wrap = live && s_ev_fill_valid && (fill_epoch_reg == EPOCH_LAST);
-    assign rpl_wrap  = rpl_issue && (rpl_epoch_reg == EPOCH_LAST);
+    assign rpl_wrap  = rpl_taken && (rpl_epoch_reg == EPOCH_LAST);
     assign any_wrap  = (|snoop_wrap) || fill_wrap || rpl_wrap;
 
     assign snoop_epochs = snoop_epochs_reg;
@@ -145,10 +146,10 @@ module nb_lsu_replay_filter #(
                                       (win_split[w] && (win_snoop1[w*EPOCH_W+:EPOCH_W] != epoch1));
             assign fill_moved = win_wrapped[w] || (win_fill[w*EPOCH_W+:EPOCH_W] != fill_epoch_reg);
 
-            // Replays are sent in program order, so every replay counted
-            // here belongs to an older load.
+            // Reads are taken at compare in program order, so every read
+            // counted here belongs to an older load.
             assign rpl_changed = win_wrapped[w] || (win_rpl[w*EPOCH_W+:EPOCH_W] != rpl_epoch_reg);
-            assign reord_eff[w] = win_reord[w] || rpl_changed;
+            assign reord_eff[w] = win_reord[w] || rpl_changed || rpl_pending;
 
             assign need_replay[w]   = (filter == `NB_FILTER_ALL) ||
                                       ((filter == `NB_FILTER_NO_REORD) && (reord_eff[w] || win_unres[w])) ||

@@ -376,6 +376,8 @@ module nb_lsu_replay_rule_sva #(
     logic [LQ_IDX_W-1:0] req_idx_pipe [0:1];
     logic [LQ_DEPTH-1:0] younger;
     logic [LQ_DEPTH-1:0] older;
+    logic [LQ_DEPTH-1:0] taken_older;
+    logic [         3:0] pass_need;
     logic [         3:0] inv_bucket;
     logic [        11:0] inv_page_off;
 
@@ -445,7 +447,7 @@ module nb_lsu_replay_rule_sva #(
                 missed[i]     <= 1'b0;
                 snoop_seen[i] <= snoop_now;
                 fill_seen[i]  <= fill_valid;
-                rpl_seen[i]   <= younger[i];
+                rpl_seen[i]   <= taken_older[i];
                 got_lo[i]     <= 1'b0;
                 got_hi[i]     <= 1'b0;
             end else begin
@@ -453,7 +455,7 @@ module nb_lsu_replay_rule_sva #(
                                  (inv_valid && ((inv_bucket == bucket0[i]) ||
                                                 (split[i] && (inv_bucket == bucket1[i]))));
                 fill_seen[i]  <= fill_seen[i] || fill_valid;
-                rpl_seen[i]   <= rpl_seen[i] || younger[i];
+                rpl_seen[i]   <= rpl_seen[i] || taken_older[i];
                 missed[i]     <= missed[i] || (req_pipe[1] && resp_valid && (resp_code != `NB_RESP_HIT) &&
                                                (req_idx_pipe[1] == i));
                 if (younger[i]) begin
@@ -468,6 +470,21 @@ module nb_lsu_replay_rule_sva #(
     end
 
     logic pass_ok;
+
+    // A load passing on its replay took a read performed after every younger
+    // entry had executed. Dropped reads and reads sent again mark nothing.
+    always_comb begin
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+            taken_older[i] = 1'b0;
+            for (int k = 0; k < 4; k++) begin
+                int unsigned e;
+                e = (chk_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
+                if ((k < pass_count) && pass_need[k] && (got_lo[e] && (!split[e] || got_hi[e])) &&
+                    (depth_of(int'(e)) < depth_of(i)))
+                    taken_older[i] = 1'b1;
+            end
+        end
+    end
 
     always_comb begin
         pass_ok = 1'b1;
@@ -484,6 +501,7 @@ module nb_lsu_replay_rule_sva #(
             end else begin
                 need = !seen_nocheck[e] && (seen_reord[e] || rpl_seen[e]) && (seen_unres[e] || changed);
             end
+            pass_need[k] = need;
             if ((k < pass_count) && !remove[e] && need && !(got_lo[e] && (!split[e] || got_hi[e]))) begin
                 pass_ok = 1'b0;
             end

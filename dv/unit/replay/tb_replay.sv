@@ -523,6 +523,12 @@ module tb_replay;
     bit            prev_split       [4];
     bit    [  1:0] prev_got         [4];
     int            prev_arrival     [4];
+    bit            prev_taken;
+    bit            prev_stamped     [      LQD];
+    int            prev_stamped_id  [      LQD];
+    int            last_req_cyc;
+    int            last_req_id;
+    int            n_taken;
     logic  [ 63:0] prev_prem        [4];
     logic  [ 63:0] prev_val         [4];
 
@@ -556,6 +562,7 @@ module tb_replay;
     // Sample and check the cycle that just ended
     // ------------------------------------------------------------------------
     bit samp_mine_req;
+    bit samp_taken;
     bit samp_val_rd_en;
     int samp_val_rd_idx;
 
@@ -573,6 +580,7 @@ module tb_replay;
         int ready_exp;
 
         samp_mine_req   = mine_req;
+        samp_taken      = dut.rpl_taken;
         samp_val_rd_en  = val_rd_en;
         samp_val_rd_idx = int'(val_rd_idx);
 
@@ -584,7 +592,7 @@ module tb_replay;
             if (snoop_wrap[b] !== wrap_exp[b]) fail($sformatf("snoop wrap %0d", b));
         end
         fill_wrap_exp = s_ev_fill_valid && (m_fill == {EW{1'b1}});
-        rpl_wrap_exp  = mine_req && (m_rpl == {EW{1'b1}});
+        rpl_wrap_exp  = samp_taken && (m_rpl == {EW{1'b1}});
         if (fill_epoch !== m_fill) fail("fill epoch");
         if (rpl_epoch !== m_rpl) fail("replay epoch");
         if (fill_wrap !== fill_wrap_exp) fail("fill wrap");
@@ -623,8 +631,13 @@ module tb_replay;
             if (tb_wait) fail("replay while waiting for the squash flush");
             // a split load's second read follows its first; a filter write
             // may have changed the decision since the read was chosen
-            if (!replayed.exists(id) && !model_need(ri) && cyc - last_filter_change > 2)
+            // an older read still in flight when this load was selected
+            // counts as taken at the select
+            if (!replayed.exists(id) && !model_need(ri) && cyc - last_filter_change > 2 &&
+                !(last_req_id != id && cyc - last_req_cyc <= 6))
                 fail("replay of a load that needs none");
+            last_req_cyc = cyc;
+            last_req_id  = id;
             hi = e_split[ri] && (m_rp_req_addr == {e_pa_hi[ri], 6'b0});
             if (!hi && m_rp_req_addr !== e_pa[ri]) fail("replay address");
             if (sbr_line !== m_rp_req_addr[47:6] || sbr_dw !== m_rp_req_addr[5:3]) fail("merge search line");
@@ -635,10 +648,7 @@ module tb_replay;
             // Reads of younger loads sent earlier are now out of order
             for (int k = rdepth + 1; k < lq_count(); k++) begin
                 int j = idx_of(head_flat + k);
-                if (e_valid[j]) begin
-                    if (got_half.exists(e_id[j])) got_half.delete(e_id[j]);
-                    if (e_stamped[j]) ev_older[e_id[j]] = 1'b1;
-                end
+                if (e_valid[j] && got_half.exists(e_id[j])) got_half.delete(e_id[j]);
             end
             for (int s = 0; s < 4; s++) begin
                 if (resp_pipe[s].valid && resp_pipe[s].mine) begin
@@ -777,6 +787,32 @@ module tb_replay;
                 fail("head-op late result");
         end
 
+        // The replay epoch counts exactly the reads taken at compare. A read
+        // is taken only from the checked load with its data, and must be
+        // taken when that load passes needing it.
+        begin
+            int adv = (chk_flat - prev_chk_flat + 2 * LQD) % (2 * LQD);
+            bit complete0 = prev_got[0][0] && (!prev_split[0] || prev_got[0][1]);
+            bit must_take = (adv >= 1) && (adv <= 4) && prev_ok[0] && !prev_nocheck[0] && prev_need[0] &&
+                            complete0 && !removed.exists(prev_ids[0]) &&
+                            !(squash_cyc.exists(prev_ids[0]) && squash_cyc[prev_ids[0]] != cyc - 1);
+            if (prev_taken && !(prev_ok[0] && !prev_nocheck[0] && complete0))
+                fail("replay epoch counted a read without replay data");
+            if (prev_taken && adv > 1 && adv <= 4) fail("replay epoch counted with a multi-load pass");
+            if (must_take && !prev_taken && !squash_cyc.exists(prev_ids[0]))
+                fail($sformatf("load %0d passed on its replay without counting it", prev_ids[0]));
+            // the taken read is performed after every load executed before
+            // the compare, which now counts as reordered
+            if (prev_taken) begin
+                n_taken++;
+                for (int i = 0; i < LQD; i++) begin
+                    if (prev_stamped[i] && e_valid[i] && e_id[i] == prev_stamped_id[i] &&
+                        prev_stamped_id[i] != prev_ids[0])
+                        ev_older[e_id[i]] = 1'b1;
+                end
+            end
+        end
+
         // passes decided in the previous cycle
         begin
             int adv = (chk_flat - prev_chk_flat + 2 * LQD) % (2 * LQD);
@@ -807,6 +843,12 @@ module tb_replay;
 
         // snapshot for the next pass check
         prev_chk_flat = chk_flat;
+        prev_taken    = samp_taken;
+        for (int i = 0; i < LQD; i++) begin
+            int depth_i = (i - idx_of(chk_flat) + LQD) % LQD;
+            prev_stamped[i]    = e_valid[i] && e_stamped[i] && (depth_chk + depth_i) < lq_count() && depth_i > 0;
+            prev_stamped_id[i] = e_id[i];
+        end
         prev_flush    = flush_valid;
         prev_wait     = tb_wait;
         prev_squash   = m_squash_valid;
@@ -853,7 +895,7 @@ module tb_replay;
             if (m_fill == {EW{1'b1}}) wrapped_now = 1'b1;
             m_fill = m_fill + 1'b1;
         end
-        if (mine_req) begin
+        if (samp_taken) begin
             if (m_rpl == {EW{1'b1}}) wrapped_now = 1'b1;
             m_rpl = m_rpl + 1'b1;
         end
@@ -1164,6 +1206,9 @@ module tb_replay;
         for (int b = 0; b < NBK; b++) m_snoop[b] = '0;
         m_fill = '0;
         m_rpl  = '0;
+        prev_taken   = 1'b0;
+        last_req_cyc = -100;
+        last_req_id  = -1;
         for (int a = 0; a < MEM_BYTES; a++) begin
             mem[a]     = 8'($urandom);
             sb_has[a]  = 1'b0;
@@ -1328,6 +1373,8 @@ module tb_replay;
             n++;
         end
         if (!replayed.exists(idb)) fail("load executed before an older replay was not replayed");
+        // a load executed while an older read is in flight may count that read
+        wait_passed(idb);
         clear_of_wrap(c);
         stamp(c);
         s_ev_inv_valid = 1'b1;
@@ -1337,6 +1384,96 @@ module tb_replay;
         wait_passed(idc);
         if (!replayed.exists(ida)) fail("unresolved load not replayed");
         if (replayed.exists(idc)) fail("load executed after the older replays was replayed");
+        wait_empty();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Only reads taken at compare count as older replays
+    // ------------------------------------------------------------------------
+    // Snoop on the bucket of load i, in a bucket that load a does not use
+    task automatic snoop_only(int i, int a);
+        if (e_bucket0[i] == e_bucket0[a]) e_bucket0[i] = e_bucket0[a] ^ 4'h1;
+        s_ev_inv_valid = 1'b1;
+        s_ev_inv_line  = {36'b0, 2'b00, e_bucket0[i]};
+        step();
+    endtask
+
+    // A read sent for a load that then needs none is dropped at compare, and
+    // a younger load that executed before it is not reordered by it.
+    task automatic test_dropped_read();
+        int a, y, z, ida, idy, idz;
+        logic [EW-1:0] epoch_before;
+        quiet();
+        p_commit = 0;
+        filter   = `NB_FILTER_NO_REORD;
+        alloc(2, 0, 0, 1, 0, 0, a);
+        alloc(2, 0, 0, 0, 0, 0, y);
+        alloc(2, 0, 0, 0, 0, 0, z);
+        ida = e_id[a];
+        idy = e_id[y];
+        idz = e_id[z];
+        stamp(y);
+        stamp(z);
+        snoop_only(y, a);
+        snoop_only(z, a);
+        epoch_before = rpl_epoch;
+        set_done(a, 0);
+        set_done(y, 0);
+        while (!replayed.exists(ida)) step();
+        // the filter write leaves the reordered load a with no snoop change
+        filter             = `NB_FILTER_NUS_NRS;
+        last_filter_change = cyc;
+        wait_passed(ida);
+        wait_passed(idy);
+        if (rpl_epoch !== epoch_before) fail("dropped read advanced the replay epoch");
+        step(4);
+        set_done(z, 0);
+        wait_passed(idz);
+        if (replayed.exists(idz)) fail("load reordered by a dropped read alone");
+        p_commit = 60;
+        wait_empty();
+    endtask
+
+    // A read that missed is sent again, and the read sent again is the one
+    // performed. Loads that executed before it are reordered, later ones not.
+    task automatic test_resent_read();
+        int a, z0, z1, z2, ida, id0, id1, id2;
+        int taken_before;
+        quiet();
+        p_commit = 0;
+        filter   = `NB_FILTER_NUS_NRS;
+        alloc(2, 0, 0, 0, 1, 0, a);
+        alloc(2, 0, 0, 0, 0, 0, z0);
+        alloc(2, 0, 0, 0, 0, 0, z1);
+        alloc(2, 0, 0, 0, 0, 0, z2);
+        ida = e_id[a];
+        id0 = e_id[z0];
+        id1 = e_id[z1];
+        id2 = e_id[z2];
+        stamp(z0);
+        snoop_only(z0, a);
+        miss_id      = ida;
+        taken_before = n_taken;
+        set_done(a, 0);
+        while (!replayed.exists(ida)) step();
+        // executed after the first read, before the read sent again
+        stamp(z1);
+        snoop_only(z1, a);
+        while (reads_of[ida] < 2) step();
+        wait_passed(ida);
+        if (n_taken != taken_before + 1) fail("missed read counted, or read sent again not counted");
+        set_done(z0, 0);
+        set_done(z1, 0);
+        wait_passed(id1);
+        // executed after every older read was taken
+        stamp(z2);
+        snoop_only(z2, a);
+        set_done(z2, 0);
+        wait_passed(id2);
+        if (!replayed.exists(id0)) fail("load executed before a missed older read not replayed");
+        if (!replayed.exists(id1)) fail("load executed before the read sent again not replayed");
+        if (replayed.exists(id2)) fail("load executed after the taken read was replayed");
+        p_commit = 60;
         wait_empty();
     endtask
 
@@ -1537,6 +1674,9 @@ module tb_replay;
         for (int b = 0; b < NBK; b++) m_snoop[b] = '0;
         m_fill = '0;
         m_rpl  = '0;
+        prev_taken   = 1'b0;
+        last_req_cyc = -100;
+        last_req_id  = -1;
         for (int k = 0; k < 4; k++) begin
             resp_pipe[k].mine = 1'b0;
             resp_pipe[k].hop  = 1'b0;
@@ -1798,11 +1938,14 @@ module tb_replay;
         n_squash  = 0;
         n_pass    = 0;
         n_hop     = 0;
+        n_taken   = 0;
         if (!$value$plusargs("cycles=%d", seed_cycles)) seed_cycles = 20000;
         do_reset();
         test_filter_tables();
         test_older_replay(`NB_FILTER_NUS_NRS);
         test_older_replay(`NB_FILTER_NO_REORD);
+        test_dropped_read();
+        test_resent_read();
         test_mismatch(0);
         test_mismatch(1);
         test_sq_wait();
