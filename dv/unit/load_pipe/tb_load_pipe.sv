@@ -3,11 +3,12 @@
 // ============================================================================
 `include "nb_lsu_defs.vh"
 
-module tb_load_pipe;
+module tb_load_pipe #(
+    parameter EPOCH_W = 3
+);
 
     localparam LQ_DEPTH = 96;
     localparam SQ_DEPTH = 64;
-    localparam EPOCH_W = 8;
     localparam LQ_IDX_W = $clog2(LQ_DEPTH);
     localparam SQ_PTR_W = $clog2(SQ_DEPTH) + 1;
     localparam NB = `NB_BUCKETS;
@@ -1517,6 +1518,7 @@ module tb_load_pipe;
     task automatic t_wrap();
         reset_stats();
         clear_env();
+        // every counter in L1, L2, L3 and the hold cycle of a split load
         for (int st = 1; st <= 4; st++) begin
             for (int k = 0; k < 4; k++) begin
                 for (int sp = 0; sp < 2; sp++) begin
@@ -1525,7 +1527,7 @@ module tb_load_pipe;
                     va          = sp ? PAGE_A + 64'h7fd : PAGE_A + 64'h700;
                     // the bucket of the first line, or of the second line
                     wrap_at     = cyc + 1 + st;
-                    wrap_kind   = k % 3;
+                    wrap_kind   = (k == 3) ? 0 : k;
                     wrap_bucket = bucket_of(k == 3 ? va + 64'h40 : va);
                     load(va, 3, 0);
                     drain();
@@ -1535,6 +1537,15 @@ module tb_load_pipe;
         end
         wrap_rate = 3;
         for (int n = 0; n < 60; n++) load(PAGE_A + ($urandom % 4096), $urandom % 4, $urandom);
+        drain();
+        // re-issued loads, single and split, stamp again on each pass
+        l1_miss[line_of(PAGE_A+64'h7c0)] = 5;
+        l1_miss[line_of(PAGE_A+64'h800)] = 6;
+        for (int n = 0; n < 8; n++) load(PAGE_A + 64'h7c0 + 8 * n + (n % 2) * 5, 3, 0);
+        drain();
+        clear_env();
+        wrap_rate = 10;
+        reissue_parked();
         drain();
         report("wrap");
         expect_stat("wrap: flagged", st_wrapped, 20);
