@@ -69,7 +69,7 @@ The findings of the first review are listed below.
      - A counter wraps in the cycle a load in L1 stamps it, and after a full period the stamp reads unchanged.
      - Ordering violation (rare)
      - Stages L1 to L3 record a wrap of the counters they stamped and set the flag when L3 writes the entry.
-     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters, ``make formal`` replay proof with one-bit epochs (bounded, depth 20).
+     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters (three-bit epochs in the load pipe test), ``make formal`` replay proof with one-bit epochs (bounded, depth 12).
    * - DR-09
      - A load searching in the cycle an older store resolves in S2 sees it unresolved, so half the loads replay.
      - Target missed
@@ -215,8 +215,8 @@ fault in the design as built, and the reason is given in place of a fix.
    * - PR-6
      - Replay epoch wraps while a load is in L1 to L3 and no flag is set, so after a full period the load reads as unreordered.
      - Ordering violation (rare)
-     - No fault. The load pipe latches a wrap of the replay epoch in L1 to L3 together with the snoop and fill wraps, and the load queue sets the flag in every executed entry.
-     - Load pipe wrap latch (read, not tested by a new case), ``unit.replay`` wrap case
+     - No fault. The load pipe latches a wrap of the replay epoch in L1 to L3 together with the snoop and fill wraps, and the load queue sets the flag in every executed entry. A split load takes its fill and replay stamps with its first line. The hold register keeps that line's wraps up to L3, and in the entry write cycle the second line's own L3 term adds the fill and replay wraps while the hold path adds the first line's bucket.
+     - ``unit.load_pipe`` (each counter wrapping in L1, L2, L3 and the hold cycle of a split load at three-bit epochs, and re-issued loads with random wraps), ``unit.replay`` wrap case
    * - PR-7
      - A squash is driven in the cycle a flush at an older tag removes its load, and the ROB later flushes at a tag that may belong to a new op.
      - Undefined outcome
