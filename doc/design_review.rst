@@ -10,7 +10,7 @@ were given only the requirements and the plan. They worked concrete cases throug
 it and reported faults they could show. A second review of the plan added six
 cases, and the two protocol models (``make model``) found four more. The change
 from one replay at a time to the replay pipeline was reviewed in the same way and
-added seven cases. Each finding
+added eight cases. Each finding
 names the failing case, its severity, the fix and the test or run that covers it.
 Tests are named as the regression names them (``make test``). Where the covering
 test is not yet written, the finding says so, and the gap is also listed in the
@@ -69,7 +69,7 @@ The findings of the first review are listed below.
      - A counter wraps in the cycle a load in L1 stamps it, and after a full period the stamp reads unchanged.
      - Ordering violation (rare)
      - Stages L1 to L3 record a wrap of the counters they stamped and set the flag when L3 writes the entry.
-     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters, ``make formal`` replay proof with one-bit epochs (bounded, depth 20).
+     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters (three-bit epochs in the load pipe test), ``make formal`` replay proof with one-bit epochs (bounded, depth 12).
    * - DR-09
      - A load searching in the cycle an older store resolves in S2 sees it unresolved, so half the loads replay.
      - Target missed
@@ -210,15 +210,20 @@ fault in the design as built, and the reason is given in place of a fix.
    * - PR-5
      - The replay epoch counted at request also counts the load's own read and reads of younger loads, so under no-reorder every load read ahead replays.
      - Extra replays
-     - The replay stamp is compared with the replay epoch when the read pointer selects the load, plus a read of an older load leaving in that cycle.
+     - The replay epoch counts only reads taken at compare (PR-8), which always belong to older loads. The select also counts older reads still in flight.
      - ``unit.replay`` (load needing none between replayed loads, older-replay cases)
    * - PR-6
      - Replay epoch wraps while a load is in L1 to L3 and no flag is set, so after a full period the load reads as unreordered.
      - Ordering violation (rare)
-     - No fault. The load pipe latches a wrap of the replay epoch in L1 to L3 together with the snoop and fill wraps, and the load queue sets the flag in every executed entry.
-     - Load pipe wrap latch (read, not tested by a new case), ``unit.replay`` wrap case
+     - No fault. The load pipe latches a wrap of the replay epoch in L1 to L3 together with the snoop and fill wraps, and the load queue sets the flag in every executed entry. A split load takes its fill and replay stamps with its first line. The hold register keeps that line's wraps up to L3, and in the entry write cycle the second line's own L3 term adds the fill and replay wraps while the hold path adds the first line's bucket.
+     - ``unit.load_pipe`` (each counter wrapping in L1, L2, L3 and the hold cycle of a split load at three-bit epochs, and re-issued loads with random wraps), ``unit.replay`` wrap case
    * - PR-7
      - A squash is driven in the cycle a flush at an older tag removes its load, and the ROB later flushes at a tag that may belong to a new op.
      - Undefined outcome
      - A squash and late result whose load is removed by a flush in the same cycle are not sent.
      - Replay checker (no squash of a removed load), ``unit.replay`` (flushes aimed at loads in flight)
+   * - PR-8
+     - Reads dropped after a miss, a mismatch or a rewind, and reads of loads that pass needing none, advance the replay epoch, so loads count as reordered for reads whose data was never used (``top.random.rvwmo.1`` replays 634 loads per thousand).
+     - Target missed
+     - The replay epoch counts a read when compare takes it. The select counts older reads still in flight as taken, and loads in flight are marked when an older read is taken.
+     - ``unit.replay`` (dropped read marks nothing, read sent again after a miss marks earlier loads, epoch checked against every pass), ``make formal`` replay proof (reordered only by taken reads)
