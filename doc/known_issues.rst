@@ -136,12 +136,6 @@ corruption or hangs seen in any run.
        buffer costs about five cycles
      - That store commits only after the older load's compare, so runs of
        replays mixed with stores do not flow back to back.
-   * - KW-13
-     - Replay reads dropped after a miss or mismatch still advance the replay
-       epoch
-     - Younger loads that executed before them count as reordered, which costs
-       replays, never correctness (``top.random.rvwmo.1`` replays 634 loads per
-       thousand, 520 with the earlier one-at-a-time replay).
    * - KW-14
      - A filter write while loads are in flight can make a load at compare need
        a read that it was not given
@@ -178,3 +172,8 @@ corruption or hangs seen in any run.
        hart holds locked is refused rather than deferred
      - Deferred invalidation of a locked line is exercised by the model's own
        random invalidations, which change no data.
+   * - KW-21
+     - A load that executes while an older replay read is in flight counts that
+       read as an older replay
+     - It costs replays, never correctness. Reads dropped after a miss, a
+       mismatch or a rewind no longer count.
