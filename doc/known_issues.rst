@@ -49,24 +49,24 @@ known. Each one measures a requirement that the design does not meet yet.
      - Measured and cause
    * - KT-1
      - ``prog_rate.memmove.rvwmo.113``
-     - 193.9 replays per thousand committed loads (target 50, other seeds 102
-       to 217). The byte-copy loops allocate about eight stores per seven
+     - 234.3 replays per thousand committed loads (target 50, other seeds 102
+       to 217 in earlier runs). The byte-copy loops allocate about eight stores per seven
        cycles through the eight-wide frontend, above the single store-address
        port, so younger loads issue ahead of unresolved older stores and
        carry the unresolved flag.
    * - KT-2
      - ``prog_rate.list_walk.rvwmo.114``
-     - 91.8 per thousand (other seeds 87 to 149). The stores to each node and
+     - 91.8 per thousand (other seeds 87 to 149 in earlier runs). The stores to each node and
        the load of the next pointer take their address from the same pointer
        load, and the load often issues first.
    * - KT-3
      - ``prog_rate.producer_consumer.rvwmo.117``
-     - 219.7 per thousand (other seeds 184 to 278). The ring-slot store takes
+     - 219.7 per thousand (other seeds 184 to 278 in earlier runs). The ring-slot store takes
        its address from a just-loaded index through a multiply, and the next
        load of the index issues ahead of it.
    * - KT-4
      - ``top.mp_target.rvwmo.47``
-     - Two-hart traffic with one invalidation per 50 cycles replays 45.1% of
+     - Two-hart traffic with one invalidation per 50 cycles replays 47.3% of
        committed loads (target at most 25%) with age-ordered issue. About a
        fifth of load issues go ahead of an older store whose address is not
        issued yet, mostly because the store-address port is behind.
