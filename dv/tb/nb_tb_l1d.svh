@@ -131,6 +131,7 @@ class nb_tb_l1d;
 
   bit                   resident[bit [`NB_LINE_W-1:0]];
   bit                   writable[bit [`NB_LINE_W-1:0]];
+  bit                   fill_held[bit [`NB_LINE_W-1:0]];  // set by directed tests
   longint               last_inv[bit [`NB_LINE_W-1:0]];
   nb_tb_mshr            mshr[MSHRS];
 
@@ -345,6 +346,7 @@ class nb_tb_l1d;
       if (mshr[m].valid && !mshr[m].filled && mshr[m].fill_at <= cycle &&
           !(inv_cycle == cycle && mshr[m].line == inv_line) &&
           (mshr[m].uncached || !(mshr[m].line inside {waiting})) &&
+          (mshr[m].uncached || !fill_held.exists(mshr[m].line)) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
       if (mshr[best].last_refusal >= cycle)

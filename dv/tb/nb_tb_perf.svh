@@ -14,6 +14,7 @@ class nb_tb_load_to_use extends nb_tb_directed;
   localparam int ROUNDS      = 8;
   localparam int TARGET      = 4;
   localparam int WAKE_CYCLE  = 1;
+  localparam int SB_SETTLE   = 3;
 
   int        kind[$];
   int        blocker[$];
@@ -24,6 +25,9 @@ class nb_tb_load_to_use extends nb_tb_directed;
   int        consumer_a[$];
   int        consumer_b[$];
   bit        released;
+  bit        stores_released;
+  longint    drained_at;
+  bit [`NB_LINE_W-1:0] held_line[2];
 
   // Port timing per load op
   longint    wake_at[int];
@@ -34,6 +38,7 @@ class nb_tb_load_to_use extends nb_tb_directed;
 
   function new(virtual nb_lsu_if vif);
     super.new(vif);
+    order_check = 1'b1;
   endfunction
 
   // Fills come late, so an SB entry refused for a miss stays searchable
@@ -63,6 +68,7 @@ class nb_tb_load_to_use extends nb_tb_directed;
     bit [63:0] line_b;
     bit [63:0] out_a;
     bit [63:0] out_b;
+    order_strict = cfg.mode == `NB_MODE_TSO;
     for (int r = 0; r < ROUNDS; r++)
       for (int k = 0; k < CASES; k++) begin
         line_a = fresh_line(r % 3, 0) + 64'(8 * (r % 8));
@@ -100,8 +106,15 @@ class nb_tb_load_to_use extends nb_tb_directed;
       end
   endfunction
 
+  function bit [`NB_LINE_W-1:0] line_of(int index);
+    bit [`NB_PA_W-1:0] paddr;
+    paddr = golden.paddr_of(program_ops[index].vaddr());
+    return paddr[`NB_PA_W-1:6];
+  endfunction
+
   virtual function void start_group(int index);
-    released = 1'b0;
+    released        = 1'b0;
+    stores_released = 1'b1;
     release_addr(consumer_a[index], cycle + 2);
     release_addr(consumer_b[index], cycle + 2);
     case (kind[index])
@@ -110,16 +123,45 @@ class nb_tb_load_to_use extends nb_tb_directed;
         release_op(load_b[index], cycle + 2);
         released = 1'b1;
       end
-      default: begin
+      CASE_SQ: begin
         release_op(store_a[index], cycle + 2);
         release_op(store_b[index], cycle + 3);
       end
+      CASE_SB: begin
+        held_line[0] = line_of(store_a[index]);
+        held_line[1] = line_of(store_b[index]);
+        l1d.fill_held[held_line[0]] = 1'b1;
+        l1d.fill_held[held_line[1]] = 1'b1;
+        stores_released = 1'b0;
+        drained_at      = -1;
+      end
     endcase
+  endfunction
+
+  // Older SB entries are drained before the stores go, so that both stores enter the SB at
+  // commit. Their fills are held until the loads are written back, so their entries stay
+  // searchable whatever the fill delay.
+  function void sb_case_cycle(int index);
+    if (!stores_released) begin
+      if (halves.size() > 0) drained_at = -1;
+      else if (drained_at < 0) drained_at = cycle;
+      if (drained_at >= 0 && cycle >= drained_at + SB_SETTLE) begin
+        release_op(store_a[index], cycle + 1);
+        release_op(store_b[index], cycle + 2);
+        stores_released = 1'b1;
+      end
+    end
+    if (wb_at.exists(load_a[index]) && wb_at.exists(load_b[index]) &&
+        l1d.fill_held.exists(held_line[0])) begin
+      l1d.fill_held.delete(held_line[0]);
+      l1d.fill_held.delete(held_line[1]);
+    end
   endfunction
 
   // Forwarded loads go once both stores are where the case wants them
   virtual function void group_cycle(int index, longint t);
     bit [63:0] value;
+    if (kind[index] == CASE_SB) sb_case_cycle(index);
     if (!released) begin
       if (kind[index] == CASE_SQ && issued_at.exists(store_b[index]) &&
           cycle >= issued_at[store_b[index]] + 3) begin
