@@ -28,6 +28,7 @@ class nb_tb_locked_inv extends nb_tb_directed;
   bit [`NB_LINE_W-1:0] line_of[$];
 
   longint              lock_request_at;
+  longint              lock_granted_at;
   bit                  lock_seen;
   bit                  invalidated_now;
   int                  phases[3][3];
@@ -84,21 +85,29 @@ class nb_tb_locked_inv extends nb_tb_directed;
   // The SC of a timeout case comes long after the lock has been given up
   virtual function void start_group(int index);
     lock_request_at = -1;
+    lock_granted_at = -1;
     lock_seen       = 1'b0;
     invalidated_now = 1'b0;
     release_group(index, cycle + 1);
     if (kind[index] == KIND_TIMEOUT) release_op(sc_of[index], cycle + SC_LATE);
   endfunction
 
-  // One invalidation per case, the given number of cycles after the first locked read
+  // One invalidation per case, the given number of cycles after the first locked read. A
+  // timeout case counts from the lock grant instead, because a locked read that misses is
+  // granted a fill delay later and would move the late offsets back inside the lock.
   virtual function void every_cycle();
-    int phase;
+    int     phase;
+    longint anchor;
     if (group < 0 || group >= kind.size() || groups_done) return;
-    if (l1d.holds_lock(line_of[group])) lock_seen = 1'b1;
+    if (l1d.holds_lock(line_of[group])) begin
+      lock_seen = 1'b1;
+      if (lock_granted_at < 0) lock_granted_at = cycle;
+    end
     if (lock_request_at < 0 && vif.m_l1rp_req_valid && vif.m_l1rp_req_kind == `NB_RKIND_LOCKED &&
         vif.m_l1rp_req_addr[`NB_PA_W-1:6] == line_of[group])
       lock_request_at = cycle;
-    if (lock_request_at < 0 || invalidated_now || cycle != lock_request_at + offset[group]) return;
+    anchor = (kind[group] == KIND_TIMEOUT) ? lock_granted_at : lock_request_at;
+    if (anchor < 0 || invalidated_now || cycle != anchor + offset[group]) return;
     if (l1d.holds_lock(line_of[group])) phase = PHASE_LOCKED;
     else phase = lock_seen ? PHASE_AFTER : PHASE_BEFORE;
     phases[kind[group]][phase]++;
