@@ -320,6 +320,89 @@ module nb_lsu_fv_forward (
     end
 
     // ========================================================================
+    // Entry history invariants: tags, issue state and commit readiness
+    // ========================================================================
+    logic [3:0] entry_tagged;
+    logic [3:0] entry_issued;
+    logic [3:0] entry_ready;
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic [PTR_W-1:0] ptr;
+            logic [PTR_W-1:0] cmt_rel;
+            logic             in_queue;
+            logic             committed;
+            logic             counted;
+            logic             ready;
+            logic             translated;
+            ptr        = head_ptr + PTR_W'(head_offset[i]);
+            cmt_rel    = ptr - cmt_ptr;
+            in_queue   = ({1'b0, head_offset[i]} < used);
+            committed  = ({1'b0, head_offset[i]} < PTR_W'(cmt_ptr - head_ptr));
+            counted    = open_entry[i] && ({1'b0, cmt_offset[i]} < cready);
+            ready      = u_store_queue.fault_reg[i] ||
+                         (u_store_queue.resolved[i] && u_store_queue.data_ok_reg[i]);
+            translated = u_store_queue.lo_ok_reg[i] || u_store_queue.hi_ok_reg[i] ||
+                         u_store_queue.lo_park_reg[i] || u_store_queue.hi_park_reg[i] ||
+                         u_store_queue.fault_reg[i] || u_store_queue.split_reg[i] ||
+                         u_store_queue.io_reg[i];
+
+            // tag and wrap bit follow the position
+            entry_tagged[i] = !in_queue ||
+                              ((u_store_queue.tag_reg[i] == base_tag + TAG_W'($signed(cmt_rel))) &&
+                               (u_store_queue.wrap_reg[i] == ptr[IDX_W]));
+
+            // no translation before issue, data exactly once issued
+            entry_issued[i] = !in_queue ||
+                              (((sta_done[i] && !is_fence[i]) || !translated) &&
+                               (u_store_queue.fence_reg[i] == is_fence[i]) &&
+                               (u_store_queue.data_ok_reg[i] == (std_done[i] || is_fence[i])) &&
+                               (!u_store_queue.lo_wake_reg[i] || u_store_queue.lo_park_reg[i]) &&
+                               (!u_store_queue.hi_wake_reg[i] || u_store_queue.hi_park_reg[i]) &&
+                               !(u_store_queue.lo_park_reg[i] && u_store_queue.lo_ok_reg[i]) &&
+                               !(u_store_queue.hi_park_reg[i] && u_store_queue.hi_ok_reg[i]));
+
+            // committed and counted entries are ready
+            entry_ready[i] = !(committed || counted) || ready;
+        end
+    end
+
+    // ========================================================================
+    // Each half is translated, parked or in the pipe exactly once at most
+    // ========================================================================
+    logic [3:0] entry_single;
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic       live;
+            logic       rei_on;
+            logic       s1_on;
+            logic       s2_on;
+            logic [2:0] lo_count;
+            logic [2:0] hi_count;
+            live     = u_store_queue.valid_reg[i] && !u_store_queue.fault_reg[i];
+            rei_on   = u_store_queue.u_address_pipe.rei_valid_reg &&
+                       (u_store_queue.u_address_pipe.rei_idx_reg == i);
+            s1_on    = u_store_queue.u_address_pipe.s1_valid_reg &&
+                       (u_store_queue.u_address_pipe.s1_idx_reg == i);
+            s2_on    = u_store_queue.u_address_pipe.s2_valid_reg &&
+                       (u_store_queue.u_address_pipe.s2_idx_reg == i);
+            lo_count = 3'(u_store_queue.lo_ok_reg[i]) + 3'(u_store_queue.lo_park_reg[i]) +
+                       3'(rei_on && !u_store_queue.u_address_pipe.rei_hi_reg) +
+                       3'(s1_on && !u_store_queue.u_address_pipe.s1_hi_reg) +
+                       3'(s2_on && !u_store_queue.u_address_pipe.s2_hi_reg);
+            hi_count = 3'(u_store_queue.hi_ok_reg[i]) + 3'(u_store_queue.hi_park_reg[i]) +
+                       3'(rei_on && u_store_queue.u_address_pipe.rei_hi_reg) +
+                       3'(s1_on && u_store_queue.u_address_pipe.s1_hi_reg) +
+                       3'(s1_on && u_store_queue.u_address_pipe.s1_more_reg) +
+                       3'(s2_on && u_store_queue.u_address_pipe.s2_hi_reg);
+            entry_single[i] = !live || ((lo_count <= 3'd1) && (hi_count <= 3'd1) &&
+                                        ((sta_done[i] && !is_fence[i]) ||
+                                         ((lo_count == 3'd0) && (hi_count == 3'd0))));
+        end
+    end
+
+    // ========================================================================
     // Queue invariants that close the induction
     // ========================================================================
     logic [3:0] entry_ok;
@@ -357,7 +440,12 @@ module nb_lsu_fv_forward (
                     u_store_queue.split_reg[u_store_queue.u_address_pipe.s2_idx_reg]);
             assert (used <= 3'd4);
             assert (PTR_W'(cmt_ptr - head_ptr) <= used);
+            assert (cready <= open_n);
             assert (&entry_ok);
+            assert (&entry_tagged);
+            assert (&entry_issued);
+            assert (&entry_ready);
+            assert (&entry_single);
         end
     end
 
