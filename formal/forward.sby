@@ -2,8 +2,8 @@
 # forward.sby : store queue forwarding proof
 # ============================================================================
 [options]
-mode bmc
-depth 8
+mode prove
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -2,17 +2,20 @@
 # progress.sby : check pointer progress bound proof
 # ============================================================================
 [options]
-mode bmc
-depth 24
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -I . --top nb_lsu_fv_replay -G PROGRESS=1 -G BOUND=7 nb_lsu_replay.v nb_lsu_fv_replay.sv
-prep -top nb_lsu_fv_replay
+read_slang -I . --top nb_lsu_fv_progress nb_lsu_replay.v nb_lsu_fv_progress.sv
+prep -top nb_lsu_fv_progress
+flatten
+cutpoint w:u_replay.value_match
+opt_clean
 
 [files]
 rtl/include/nb_lsu_defs.vh
 rtl/nb_lsu_replay.v
-formal/nb_lsu_fv_replay.sv
+formal/nb_lsu_fv_progress.sv
