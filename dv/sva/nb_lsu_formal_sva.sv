@@ -187,6 +187,210 @@ bind nb_lsu_store_queue nb_lsu_forward_sva #(
 );
 
 // ============================================================================
+// Store queue invariants behind the forwarding proof
+// ============================================================================
+module nb_lsu_forward_inv_sva #(
+    parameter SQ_DEPTH = 64,
+    parameter SQ_IDX_W = $clog2(SQ_DEPTH),
+    parameter SQ_PTR_W = SQ_IDX_W + 1
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic [SQ_PTR_W-1:0] head_ptr,
+    input logic [SQ_PTR_W-1:0] cmt_ptr,
+    input logic [SQ_PTR_W-1:0] tail_ptr,
+    input logic [         2:0] commit_n,
+    input logic [SQ_DEPTH-1:0] valid_reg,
+    input logic [SQ_DEPTH-1:0] wrap_reg,
+    input logic [SQ_DEPTH-1:0] fence_reg,
+    input logic [SQ_DEPTH-1:0] split_reg,
+    input logic [SQ_DEPTH-1:0] lo_ok_reg,
+    input logic [SQ_DEPTH-1:0] hi_ok_reg,
+    input logic [SQ_DEPTH-1:0] lo_park_reg,
+    input logic [SQ_DEPTH-1:0] hi_park_reg,
+    input logic [SQ_DEPTH-1:0] lo_wake_reg,
+    input logic [SQ_DEPTH-1:0] hi_wake_reg,
+    input logic [SQ_DEPTH-1:0] io_reg,
+    input logic [SQ_DEPTH-1:0] fault_reg,
+    input logic [SQ_DEPTH-1:0] data_ok_reg,
+    input logic [SQ_DEPTH-1:0] resolved,
+    input logic [         7:0] tag_reg     [0:SQ_DEPTH-1],
+    input logic [         1:0] size_reg    [0:SQ_DEPTH-1],
+    input logic [        63:0] va_reg      [0:SQ_DEPTH-1],
+    input logic [        63:0] mask_lo_reg [0:SQ_DEPTH-1],
+    input logic [        63:0] mask_hi_reg [0:SQ_DEPTH-1],
+    input logic                rei_valid,
+    input logic                rei_hi,
+    input logic [SQ_IDX_W-1:0] rei_idx,
+    input logic                s1_valid,
+    input logic                s1_hi,
+    input logic                s1_more,
+    input logic [SQ_IDX_W-1:0] s1_idx,
+    input logic                s2_valid,
+    input logic                s2_hi,
+    input logic [SQ_IDX_W-1:0] s2_idx
+);
+
+    function automatic int unsigned lin(input logic [SQ_PTR_W-1:0] ptr);
+        return ptr[SQ_IDX_W] * SQ_DEPTH + ptr[SQ_IDX_W-1:0];
+    endfunction
+
+    function automatic int unsigned span(input logic [SQ_PTR_W-1:0] a,
+                                         input logic [SQ_PTR_W-1:0] b);
+        return (lin(a) + 2 * SQ_DEPTH - lin(b)) % (2 * SQ_DEPTH);
+    endfunction
+
+    logic in_range;
+    logic hi_split;
+    logic mask_span;
+    logic ages_rise;
+    logic wrap_ok;
+    logic commit_ready;
+    logic park_ok;
+    logic fence_ok;
+    logic single;
+
+    always_comb begin
+        int unsigned used;
+        int unsigned committed;
+        logic [7:0]  last_age;
+        used         = span(tail_ptr, head_ptr);
+        committed    = span(cmt_ptr, head_ptr);
+        in_range     = (used <= SQ_DEPTH) && (committed <= used);
+        hi_split     = 1'b1;
+        mask_span    = 1'b1;
+        ages_rise    = 1'b1;
+        wrap_ok      = 1'b1;
+        commit_ready = 1'b1;
+        park_ok      = 1'b1;
+        fence_ok     = 1'b1;
+        single       = 1'b1;
+        last_age     = '0;
+        for (int k = 0; k < SQ_DEPTH; k++) begin
+            int unsigned          e;
+            logic [SQ_PTR_W-1:0] ptr;
+            e   = (head_ptr[SQ_IDX_W-1:0] + k) % SQ_DEPTH;
+            ptr = SQ_PTR_W'(lin(head_ptr) + k);
+            if (valid_reg[e] != (k < used)) in_range = 1'b0;
+            if (k < used) begin
+                logic [  7:0] size_bytes;
+                logic [127:0] bytes;
+                logic         translating;
+                logic         ready;
+                if (wrap_reg[e] != ptr[SQ_IDX_W]) wrap_ok = 1'b0;
+
+                // uncommitted ages rise from the commit pointer
+                if (k >= committed) begin
+                    if ((k > committed) && ((tag_reg[e] - tag_reg[cmt_ptr[SQ_IDX_W-1:0]]) <= last_age))
+                        ages_rise = 1'b0;
+                    last_age = tag_reg[e] - tag_reg[cmt_ptr[SQ_IDX_W-1:0]];
+                end
+
+                // committed entries and those committing now are ready
+                ready = fault_reg[e] || (resolved[e] && data_ok_reg[e]);
+                if (((k < committed) || (k < committed + commit_n)) && !ready) commit_ready = 1'b0;
+
+                if (!split_reg[e] && (hi_ok_reg[e] || hi_park_reg[e])) hi_split = 1'b0;
+                size_bytes  = (size_reg[e] == 2'd0) ? 8'h01 : (size_reg[e] == 2'd1) ? 8'h03 :
+                              (size_reg[e] == 2'd2) ? 8'h0f : 8'hff;
+                bytes       = {120'd0, size_bytes} << va_reg[e][5:0];
+                translating = lo_ok_reg[e] || hi_ok_reg[e] || lo_park_reg[e] || hi_park_reg[e] ||
+                              (s2_valid && (s2_idx == e));
+                if (translating && ((mask_lo_reg[e] != bytes[63:0]) || (mask_hi_reg[e] != bytes[127:64])))
+                    mask_span = 1'b0;
+
+                if ((lo_wake_reg[e] && !lo_park_reg[e]) || (hi_wake_reg[e] && !hi_park_reg[e]) ||
+                    (lo_park_reg[e] && lo_ok_reg[e]) || (hi_park_reg[e] && hi_ok_reg[e]))
+                    park_ok = 1'b0;
+                if (fence_reg[e] && (!data_ok_reg[e] || lo_ok_reg[e] || hi_ok_reg[e] ||
+                                     lo_park_reg[e] || hi_park_reg[e] || split_reg[e] || io_reg[e]))
+                    fence_ok = 1'b0;
+
+                // each half translated, parked or in the pipe once at most
+                if (!fault_reg[e]) begin
+                    int unsigned lo_count;
+                    int unsigned hi_count;
+                    lo_count = lo_ok_reg[e] + lo_park_reg[e] +
+                               (rei_valid && (rei_idx == e) && !rei_hi) +
+                               (s1_valid && (s1_idx == e) && !s1_hi) +
+                               (s2_valid && (s2_idx == e) && !s2_hi);
+                    hi_count = hi_ok_reg[e] + hi_park_reg[e] +
+                               (rei_valid && (rei_idx == e) && rei_hi) +
+                               (s1_valid && (s1_idx == e) && (s1_hi || s1_more)) +
+                               (s2_valid && (s2_idx == e) && s2_hi);
+                    if ((lo_count > 1) || (hi_count > 1)) single = 1'b0;
+                end
+            end
+        end
+    end
+
+    a_sq_in_range :
+    assert property (@(posedge clk) disable iff (rst) in_range);
+    a_sq_hi_split :
+    assert property (@(posedge clk) disable iff (rst) hi_split);
+    a_sq_pipe_hi_split :
+    assert property (@(posedge clk) disable iff (rst)
+        (!rei_valid || !rei_hi || split_reg[rei_idx]) &&
+        (!s1_valid || !s1_hi || !valid_reg[s1_idx] || split_reg[s1_idx]) &&
+        (!s2_valid || !s2_hi || !valid_reg[s2_idx] || split_reg[s2_idx]));
+    a_sq_mask_span :
+    assert property (@(posedge clk) disable iff (rst) mask_span);
+    a_sq_ages :
+    assert property (@(posedge clk) disable iff (rst) ages_rise);
+    a_sq_wrap :
+    assert property (@(posedge clk) disable iff (rst) wrap_ok);
+    a_sq_commit_ready :
+    assert property (@(posedge clk) disable iff (rst) commit_ready);
+    a_sq_park :
+    assert property (@(posedge clk) disable iff (rst) park_ok);
+    a_sq_fence :
+    assert property (@(posedge clk) disable iff (rst) fence_ok);
+    a_sq_single :
+    assert property (@(posedge clk) disable iff (rst) single);
+
+endmodule
+
+bind nb_lsu_store_queue nb_lsu_forward_inv_sva #(
+    .SQ_DEPTH(SQ_DEPTH)
+) u_forward_inv_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .head_ptr   (head_ptr),
+    .cmt_ptr    (cmt_ptr),
+    .tail_ptr   (tail_ptr),
+    .commit_n   (commit_n),
+    .valid_reg  (valid_reg),
+    .wrap_reg   (wrap_reg),
+    .fence_reg  (fence_reg),
+    .split_reg  (split_reg),
+    .lo_ok_reg  (lo_ok_reg),
+    .hi_ok_reg  (hi_ok_reg),
+    .lo_park_reg(lo_park_reg),
+    .hi_park_reg(hi_park_reg),
+    .lo_wake_reg(lo_wake_reg),
+    .hi_wake_reg(hi_wake_reg),
+    .io_reg     (io_reg),
+    .fault_reg  (fault_reg),
+    .data_ok_reg(data_ok_reg),
+    .resolved   (resolved),
+    .tag_reg    (tag_reg),
+    .size_reg   (size_reg),
+    .va_reg     (va_reg),
+    .mask_lo_reg(mask_lo_reg),
+    .mask_hi_reg(mask_hi_reg),
+    .rei_valid  (u_address_pipe.rei_valid_reg),
+    .rei_hi     (u_address_pipe.rei_hi_reg),
+    .rei_idx    (u_address_pipe.rei_idx_reg),
+    .s1_valid   (u_address_pipe.s1_valid_reg),
+    .s1_hi      (u_address_pipe.s1_hi_reg),
+    .s1_more    (u_address_pipe.s1_more_reg),
+    .s1_idx     (u_address_pipe.s1_idx_reg),
+    .s2_valid   (u_address_pipe.s2_valid_reg),
+    .s2_hi      (u_address_pipe.s2_hi_reg),
+    .s2_idx     (u_address_pipe.s2_idx_reg)
+);
+
+// ============================================================================
 // The load queue keeps program order
 // ============================================================================
 module nb_lsu_order_sva #(
@@ -508,5 +712,194 @@ bind nb_lsu nb_lsu_replay_rule_sva #(
     .hop_rd_valid  (u_replay.hop_rd_valid),
     .hop_late_valid(u_replay.hop_late_valid),
     .flush_valid   (s_flush_valid),
+    .squash_valid  (m_squash_valid)
+);
+
+// ============================================================================
+// Replay engine invariants behind the progress proof
+// ============================================================================
+module nb_lsu_progress_sva #(
+    parameter LQ_PTR_W = 8,
+    parameter SQ_PTR_W = 7
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic [         1:0] state_reg,
+    input logic                wait_flush_reg,
+    input logic [         1:0] req_pend_reg,
+    input logic [         1:0] fill_wait_reg,
+    input logic [         1:0] got_reg,
+    input logic                own1_mine_reg,
+    input logic                own1_half_reg,
+    input logic                own2_mine_reg,
+    input logic                own2_half_reg,
+    input logic                rpl_split_reg,
+    input logic [         7:0] rpl_tag_reg,
+    input logic [SQ_PTR_W-1:0] rpl_sq_pos_reg,
+    input logic [LQ_PTR_W-1:0] chk_ptr,
+    input logic [         3:0] win_valid,
+    input logic [         3:0] win_done,
+    input logic [         7:0] det_tag,
+    input logic [SQ_PTR_W-1:0] det_sq_pos,
+    input logic [SQ_PTR_W-1:0] sq_head_ptr,
+    input logic                resp_valid,
+    input logic [         1:0] resp_code,
+    input logic                hop_rd_valid,
+    input logic                hop_late_valid,
+    input logic                flush_valid,
+    input logic                squash_valid
+);
+
+    localparam [1:0] ST_IDLE = 2'd0;
+    localparam [1:0] ST_READ = 2'd1;
+    localparam [1:0] ST_CMP = 2'd2;
+    localparam [1:0] ST_LATE = 2'd3;
+
+    logic [         1:0] need;
+    logic [         1:0] stage1;
+    logic [         1:0] stage2;
+    logic                busy;
+    logic                accounted;
+    logic                in_step;
+    int unsigned         lo_step;
+
+    assign need   = {rpl_split_reg, 1'b1};
+    assign busy   = (state_reg != ST_IDLE);
+    assign stage1 = {own1_mine_reg && own1_half_reg, own1_mine_reg && !own1_half_reg};
+    assign stage2 = {own2_mine_reg && own2_half_reg, own2_mine_reg && !own2_half_reg};
+
+    // every needed half is pending, in flight, waiting for a fill or read
+    always_comb begin
+        accounted = 1'b1;
+        for (int h = 0; h < 2; h++) begin
+            int unsigned places;
+            places = req_pend_reg[h] + stage1[h] + stage2[h] + fill_wait_reg[h] + got_reg[h];
+            if (need[h] ? (places != 1) : (places != 0)) accounted = 1'b0;
+        end
+        if (got_reg == need) accounted = 1'b0;
+    end
+
+    // with every read a hit, the second line trails the first by a cycle
+    always_comb begin
+        lo_step = req_pend_reg[0] ? 1 : stage1[0] ? 2 : stage2[0] ? 3 : 4;
+        if (rpl_split_reg) begin
+            in_step = (req_pend_reg == 2'b11) && (stage1 == 2'b00) && (stage2 == 2'b00) ||
+                      (req_pend_reg == 2'b10) && (stage1 == 2'b01) && (stage2 == 2'b00) ||
+                      (req_pend_reg == 2'b00) && (stage1 == 2'b10) && (stage2 == 2'b01) ||
+                      (req_pend_reg == 2'b00) && (stage1 == 2'b00) && (stage2 == 2'b10);
+        end else begin
+            in_step = 1'b1;
+        end
+    end
+
+    // wait of the entry at chk_ptr, as counted for the progress bound
+    logic [LQ_PTR_W-1:0] chk_last;
+    logic                squash_last;
+    logic                head_ready;
+    logic                moved;
+    logic                rule_broken;
+    logic                void_wait;
+    int unsigned         wait_count;
+
+    assign head_ready  = win_valid[0] && win_done[0] && (sq_head_ptr == det_sq_pos);
+    assign moved       = (chk_ptr != chk_last);
+    assign rule_broken = hop_rd_valid || hop_late_valid ||
+                         (own2_mine_reg && resp_valid && (resp_code != `NB_RESP_HIT)) ||
+                         (flush_valid != squash_last);
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            chk_last    <= '0;
+            squash_last <= 1'b0;
+            void_wait   <= 1'b0;
+            wait_count  <= 0;
+        end else begin
+            chk_last    <= chk_ptr;
+            squash_last <= squash_valid;
+            if (!head_ready || moved) begin
+                wait_count <= head_ready ? 1 : 0;
+                void_wait  <= rule_broken;
+            end else begin
+                wait_count <= wait_count + 1;
+                void_wait  <= void_wait || rule_broken;
+            end
+        end
+    end
+
+    // engine state
+    a_prog_answer :
+    assert property (@(posedge clk) disable iff (rst) own2_mine_reg |-> resp_valid);
+    a_prog_read_halves :
+    assert property (@(posedge clk) disable iff (rst) (state_reg == ST_READ) |-> accounted);
+    a_prog_idle_quiet :
+    assert property (@(posedge clk) disable iff (rst)
+        (state_reg != ST_READ) |-> !own1_mine_reg && (!busy || !own2_mine_reg));
+    a_prog_flush_wait :
+    assert property (@(posedge clk) disable iff (rst) wait_flush_reg |-> !busy);
+    a_prog_entry_held :
+    assert property (@(posedge clk) disable iff (rst)
+        busy |-> !moved && win_valid[0] && win_done[0] && (det_tag == rpl_tag_reg) &&
+                 (det_sq_pos == rpl_sq_pos_reg));
+    a_prog_stores_gone :
+    assert property (@(posedge clk) disable iff (rst)
+        ((state_reg == ST_READ) && !req_pend_reg[0] || (state_reg >= ST_CMP)) |-> head_ready);
+
+    a_prog_squash_flush :
+    assert property (@(posedge clk) disable iff (rst)
+        wait_flush_reg |-> (squash_last && moved) || $past(wait_flush_reg && !flush_valid));
+
+    // elapsed cycles against the steps left, while the proof rules hold
+    a_prog_read_step :
+    assert property (@(posedge clk) disable iff (rst)
+        (!void_wait && !rule_broken && head_ready && (state_reg == ST_READ)) |->
+            in_step && (fill_wait_reg == 2'b00));
+    a_prog_wait_idle :
+    assert property (@(posedge clk) disable iff (rst)
+        (!void_wait && !rule_broken && head_ready && !moved && !busy && !wait_flush_reg) |->
+            (wait_count == 0));
+    a_prog_wait_read :
+    assert property (@(posedge clk) disable iff (rst)
+        (!void_wait && !rule_broken && head_ready && !moved && (state_reg == ST_READ)) |->
+            (wait_count <= lo_step));
+    a_prog_wait_cmp :
+    assert property (@(posedge clk) disable iff (rst)
+        (!void_wait && !rule_broken && head_ready && !moved && (state_reg == ST_CMP)) |->
+            (wait_count <= 5));
+    a_prog_wait_late :
+    assert property (@(posedge clk) disable iff (rst)
+        (!void_wait && !rule_broken && head_ready && !moved && (state_reg == ST_LATE)) |->
+            (wait_count <= 6));
+
+endmodule
+
+bind nb_lsu_replay nb_lsu_progress_sva #(
+    .LQ_PTR_W(LQ_PTR_W),
+    .SQ_PTR_W(SQ_PTR_W)
+) u_progress_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .state_reg     (state_reg),
+    .wait_flush_reg(wait_flush_reg),
+    .req_pend_reg  (req_pend_reg),
+    .fill_wait_reg (fill_wait_reg),
+    .got_reg       (got_reg),
+    .own1_mine_reg (own1_mine_reg),
+    .own1_half_reg (own1_half_reg),
+    .own2_mine_reg (own2_mine_reg),
+    .own2_half_reg (own2_half_reg),
+    .rpl_split_reg (rpl_split_reg),
+    .rpl_tag_reg   (rpl_tag_reg),
+    .rpl_sq_pos_reg(rpl_sq_pos_reg),
+    .chk_ptr       (chk_ptr),
+    .win_valid     (win_valid),
+    .win_done      (win_done),
+    .det_tag       (det_tag),
+    .det_sq_pos    (det_sq_pos),
+    .sq_head_ptr   (sq_head_ptr),
+    .resp_valid    (m_rp_resp_valid),
+    .resp_code     (m_rp_resp_code),
+    .hop_rd_valid  (hop_rd_valid),
+    .hop_late_valid(hop_late_valid),
+    .flush_valid   (flush_valid),
     .squash_valid  (m_squash_valid)
 );
