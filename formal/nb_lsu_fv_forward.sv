@@ -320,7 +320,7 @@ module nb_lsu_fv_forward (
     end
 
     // ========================================================================
-    // Entry history invariants: tags, issue state and commit readiness
+    // Tag, issue and commit invariants
     // ========================================================================
     logic [3:0] entry_tagged;
     logic [3:0] entry_issued;
@@ -352,7 +352,7 @@ module nb_lsu_fv_forward (
                               ((u_store_queue.tag_reg[i] == base_tag + TAG_W'($signed(cmt_rel))) &&
                                (u_store_queue.wrap_reg[i] == ptr[IDX_W]));
 
-            // no translation before issue, data exactly once issued
+            // no translation before issue
             entry_issued[i] = !in_queue ||
                               (((sta_done[i] && !is_fence[i]) || !translated) &&
                                (u_store_queue.fence_reg[i] == is_fence[i]) &&
@@ -368,7 +368,7 @@ module nb_lsu_fv_forward (
     end
 
     // ========================================================================
-    // Each half is translated, parked or in the pipe exactly once at most
+    // One translation per half
     // ========================================================================
     logic [3:0] entry_single;
 
