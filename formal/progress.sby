@@ -11,9 +11,6 @@ smtbmc bitwuzla
 [script]
 read_slang -I . --top nb_lsu_fv_progress nb_lsu_replay.v nb_lsu_fv_progress.sv
 prep -top nb_lsu_fv_progress
-flatten
-cutpoint w:u_replay.value_match
-opt_clean
 
 [files]
 rtl/include/nb_lsu_defs.vh
