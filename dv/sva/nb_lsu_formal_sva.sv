@@ -187,6 +187,225 @@ bind nb_lsu_store_queue nb_lsu_forward_sva #(
 );
 
 // ============================================================================
+// Store queue invariants behind the forwarding proof
+// ============================================================================
+module nb_lsu_forward_inv_sva #(
+    parameter SQ_DEPTH = 64,
+    parameter SQ_IDX_W = $clog2(SQ_DEPTH),
+    parameter SQ_PTR_W = SQ_IDX_W + 1
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic [SQ_PTR_W-1:0] head_ptr,
+    input logic [SQ_PTR_W-1:0] cmt_ptr,
+    input logic [SQ_PTR_W-1:0] tail_ptr,
+    input logic [         2:0] commit_n,
+    input logic                flush_valid,
+    input logic [SQ_DEPTH-1:0] valid_reg,
+    input logic [SQ_DEPTH-1:0] wrap_reg,
+    input logic [SQ_DEPTH-1:0] fence_reg,
+    input logic [SQ_DEPTH-1:0] split_reg,
+    input logic [SQ_DEPTH-1:0] lo_ok_reg,
+    input logic [SQ_DEPTH-1:0] hi_ok_reg,
+    input logic [SQ_DEPTH-1:0] lo_park_reg,
+    input logic [SQ_DEPTH-1:0] hi_park_reg,
+    input logic [SQ_DEPTH-1:0] lo_wake_reg,
+    input logic [SQ_DEPTH-1:0] hi_wake_reg,
+    input logic [SQ_DEPTH-1:0] io_reg,
+    input logic [SQ_DEPTH-1:0] fault_reg,
+    input logic [SQ_DEPTH-1:0] data_ok_reg,
+    input logic [SQ_DEPTH-1:0] resolved,
+    input logic [         7:0] tag_reg     [0:SQ_DEPTH-1],
+    input logic [         1:0] size_reg    [0:SQ_DEPTH-1],
+    input logic [        63:0] va_reg      [0:SQ_DEPTH-1],
+    input logic [        63:0] mask_lo_reg [0:SQ_DEPTH-1],
+    input logic [        63:0] mask_hi_reg [0:SQ_DEPTH-1],
+    input logic                rei_valid,
+    input logic                rei_hi,
+    input logic [SQ_IDX_W-1:0] rei_idx,
+    input logic                s1_valid,
+    input logic                s1_hi,
+    input logic                s1_more,
+    input logic [SQ_IDX_W-1:0] s1_idx,
+    input logic                s2_valid,
+    input logic                s2_hi,
+    input logic [SQ_IDX_W-1:0] s2_idx
+);
+
+    function automatic int unsigned lin(input logic [SQ_PTR_W-1:0] ptr);
+        return ptr[SQ_IDX_W] * SQ_DEPTH + ptr[SQ_IDX_W-1:0];
+    endfunction
+
+    function automatic int unsigned span(input logic [SQ_PTR_W-1:0] a,
+                                         input logic [SQ_PTR_W-1:0] b);
+        return (lin(a) + 2 * SQ_DEPTH - lin(b)) % (2 * SQ_DEPTH);
+    endfunction
+
+    // The flush cycle clears the removed entries and the tail moves back one
+    // cycle later, so in that cycle the valid entries only need to start at
+    // the head and lie below the tail.
+    logic recover;
+
+    always_ff @(posedge clk) begin
+        if (rst) recover <= 1'b0;
+        else recover <= flush_valid;
+    end
+
+    logic in_range;
+    logic hi_split;
+    logic mask_span;
+    logic ages_rise;
+    logic wrap_ok;
+    logic commit_ready;
+    logic park_ok;
+    logic fence_ok;
+    logic single;
+
+    always_comb begin
+        int unsigned used;
+        int unsigned committed;
+        logic [7:0]  last_age;
+        used         = span(tail_ptr, head_ptr);
+        committed    = span(cmt_ptr, head_ptr);
+        in_range     = (used <= SQ_DEPTH) && (committed <= used);
+        hi_split     = 1'b1;
+        mask_span    = 1'b1;
+        ages_rise    = 1'b1;
+        wrap_ok      = 1'b1;
+        commit_ready = 1'b1;
+        park_ok      = 1'b1;
+        fence_ok     = 1'b1;
+        single       = 1'b1;
+        last_age     = '0;
+        for (int k = 0; k < SQ_DEPTH; k++) begin
+            int unsigned          e;
+            logic [SQ_PTR_W-1:0] ptr;
+            e   = (head_ptr[SQ_IDX_W-1:0] + k) % SQ_DEPTH;
+            ptr = SQ_PTR_W'(lin(head_ptr) + k);
+            if (recover ? (valid_reg[e] && ((k >= used) ||
+                                            ((k > 0) && !valid_reg[(e + SQ_DEPTH - 1) % SQ_DEPTH]))) :
+                          (valid_reg[e] != (k < used)))
+                in_range = 1'b0;
+            if ((k < used) && valid_reg[e]) begin
+                logic [  7:0] size_bytes;
+                logic [127:0] bytes;
+                logic         translating;
+                logic         ready;
+                if (wrap_reg[e] != ptr[SQ_IDX_W]) wrap_ok = 1'b0;
+
+                // uncommitted ages rise from the commit pointer
+                if (k >= committed) begin
+                    if ((k > committed) && ((tag_reg[e] - tag_reg[cmt_ptr[SQ_IDX_W-1:0]]) <= last_age))
+                        ages_rise = 1'b0;
+                    last_age = tag_reg[e] - tag_reg[cmt_ptr[SQ_IDX_W-1:0]];
+                end
+
+                // committed entries and those committing now are ready
+                ready = fault_reg[e] || (resolved[e] && data_ok_reg[e]);
+                if (((k < committed) || (k < committed + commit_n)) && !ready) commit_ready = 1'b0;
+
+                if (!split_reg[e] && (hi_ok_reg[e] || hi_park_reg[e])) hi_split = 1'b0;
+                size_bytes  = (size_reg[e] == 2'd0) ? 8'h01 : (size_reg[e] == 2'd1) ? 8'h03 :
+                              (size_reg[e] == 2'd2) ? 8'h0f : 8'hff;
+                bytes       = {120'd0, size_bytes} << va_reg[e][5:0];
+                translating = lo_ok_reg[e] || hi_ok_reg[e] || lo_park_reg[e] || hi_park_reg[e] ||
+                              (s2_valid && (s2_idx == e));
+                if (translating && ((mask_lo_reg[e] != bytes[63:0]) || (mask_hi_reg[e] != bytes[127:64])))
+                    mask_span = 1'b0;
+
+                if ((lo_wake_reg[e] && !lo_park_reg[e]) || (hi_wake_reg[e] && !hi_park_reg[e]) ||
+                    (lo_park_reg[e] && lo_ok_reg[e]) || (hi_park_reg[e] && hi_ok_reg[e]))
+                    park_ok = 1'b0;
+                if (fence_reg[e] && (!data_ok_reg[e] || lo_ok_reg[e] || hi_ok_reg[e] ||
+                                     lo_park_reg[e] || hi_park_reg[e] || split_reg[e] || io_reg[e]))
+                    fence_ok = 1'b0;
+
+                // each half translated, parked or in the pipe once at most
+                if (!fault_reg[e]) begin
+                    int unsigned lo_count;
+                    int unsigned hi_count;
+                    lo_count = lo_ok_reg[e] + lo_park_reg[e] +
+                               (rei_valid && (rei_idx == e) && !rei_hi) +
+                               (s1_valid && (s1_idx == e) && !s1_hi) +
+                               (s2_valid && (s2_idx == e) && !s2_hi);
+                    hi_count = hi_ok_reg[e] + hi_park_reg[e] +
+                               (rei_valid && (rei_idx == e) && rei_hi) +
+                               (s1_valid && (s1_idx == e) && (s1_hi || s1_more)) +
+                               (s2_valid && (s2_idx == e) && s2_hi);
+                    if ((lo_count > 1) || (hi_count > 1)) single = 1'b0;
+                end
+            end
+        end
+    end
+
+    a_sq_in_range :
+    assert property (@(posedge clk) disable iff (rst) in_range);
+    a_sq_hi_split :
+    assert property (@(posedge clk) disable iff (rst) hi_split);
+    a_sq_pipe_hi_split :
+    assert property (@(posedge clk) disable iff (rst)
+        (!rei_valid || !rei_hi || split_reg[rei_idx]) &&
+        (!s1_valid || !s1_hi || !valid_reg[s1_idx] || split_reg[s1_idx]) &&
+        (!s2_valid || !s2_hi || !valid_reg[s2_idx] || split_reg[s2_idx]));
+    a_sq_mask_span :
+    assert property (@(posedge clk) disable iff (rst) mask_span);
+    a_sq_ages :
+    assert property (@(posedge clk) disable iff (rst) ages_rise);
+    a_sq_wrap :
+    assert property (@(posedge clk) disable iff (rst) wrap_ok);
+    a_sq_commit_ready :
+    assert property (@(posedge clk) disable iff (rst) commit_ready);
+    a_sq_park :
+    assert property (@(posedge clk) disable iff (rst) park_ok);
+    a_sq_fence :
+    assert property (@(posedge clk) disable iff (rst) fence_ok);
+    a_sq_single :
+    assert property (@(posedge clk) disable iff (rst) single);
+
+endmodule
+
+bind nb_lsu_store_queue nb_lsu_forward_inv_sva #(
+    .SQ_DEPTH(SQ_DEPTH)
+) u_forward_inv_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .head_ptr   (head_ptr),
+    .cmt_ptr    (cmt_ptr),
+    .tail_ptr   (tail_ptr),
+    .commit_n   (commit_n),
+    .flush_valid(flush_valid),
+    .valid_reg  (valid_reg),
+    .wrap_reg   (wrap_reg),
+    .fence_reg  (fence_reg),
+    .split_reg  (split_reg),
+    .lo_ok_reg  (lo_ok_reg),
+    .hi_ok_reg  (hi_ok_reg),
+    .lo_park_reg(lo_park_reg),
+    .hi_park_reg(hi_park_reg),
+    .lo_wake_reg(lo_wake_reg),
+    .hi_wake_reg(hi_wake_reg),
+    .io_reg     (io_reg),
+    .fault_reg  (fault_reg),
+    .data_ok_reg(data_ok_reg),
+    .resolved   (resolved),
+    .tag_reg    (tag_reg),
+    .size_reg   (size_reg),
+    .va_reg     (va_reg),
+    .mask_lo_reg(mask_lo_reg),
+    .mask_hi_reg(mask_hi_reg),
+    .rei_valid  (u_address_pipe.rei_valid_reg),
+    .rei_hi     (u_address_pipe.rei_hi_reg),
+    .rei_idx    (u_address_pipe.rei_idx_reg),
+    .s1_valid   (u_address_pipe.s1_valid_reg),
+    .s1_hi      (u_address_pipe.s1_hi_reg),
+    .s1_more    (u_address_pipe.s1_more_reg),
+    .s1_idx     (u_address_pipe.s1_idx_reg),
+    .s2_valid   (u_address_pipe.s2_valid_reg),
+    .s2_hi      (u_address_pipe.s2_hi_reg),
+    .s2_idx     (u_address_pipe.s2_idx_reg)
+);
+
+// ============================================================================
 // The load queue keeps program order
 // ============================================================================
 module nb_lsu_order_sva #(
@@ -579,4 +798,371 @@ bind nb_lsu nb_lsu_replay_rule_sva #(
     .hop_late_valid(u_replay.hop_late_valid),
     .flush_valid   (s_flush_valid),
     .squash_valid  (m_squash_valid)
+);
+
+// ============================================================================
+// Replay pipeline invariants behind the progress proof
+// ============================================================================
+module nb_lsu_progress_sva #(
+    parameter LQ_DEPTH = 96,
+    parameter LQ_IDX_W = $clog2(LQ_DEPTH),
+    parameter LQ_PTR_W = LQ_IDX_W + 1,
+    parameter SQ_PTR_W = 7,
+    parameter EPOCH_W  = 8,
+    // load record fields as the replay stages carry them
+    parameter F_SPLIT  = 2 * `NB_SSIT_IDX_W + 2 * `NB_BUCKET_W + 3,
+    parameter F_TAG    = F_SPLIT + 2 + `NB_SIZE_W + 3
+) (
+    input logic                          clk,
+    input logic                          rst,
+    input logic [                   1:0] filter,
+    input logic [          LQ_PTR_W-1:0] head_ptr,
+    input logic [          LQ_PTR_W-1:0] tail_ptr,
+    input logic [          SQ_PTR_W-1:0] sq_head_ptr,
+    input logic [          SQ_PTR_W-1:0] sq_tail_ptr,
+    input logic                          flush_valid,
+    input logic                          squash_valid,
+    input logic [                   7:0] squash_tag,
+    input logic [          LQ_DEPTH-1:0] entry_valid,
+    input logic [          LQ_DEPTH-1:0] entry_done,
+    input logic [                   7:0] entry_tag    [0:LQ_DEPTH-1],
+    input logic [          SQ_PTR_W-1:0] entry_sq_pos [0:LQ_DEPTH-1],
+    input logic [          LQ_PTR_W-1:0] chk_ptr,
+    input logic [          LQ_PTR_W-1:0] rpl_ptr,
+    input logic                          rq_valid,
+    input logic                          rq_last,
+    input logic                          rq_read,
+    input logic [             F_TAG+7:0] rq_info,
+    input logic                          s1_valid,
+    input logic                          s1_last,
+    input logic                          s1_read,
+    input logic [             F_TAG+7:0] s1_info,
+    input logic                          s2_valid,
+    input logic                          s2_last,
+    input logic                          s2_read,
+    input logic [             F_TAG+7:0] s2_info,
+    input logic                          s3_valid,
+    input logic                          s3_read,
+    input logic [             F_TAG+7:0] s3_info,
+    input logic                          s3_hit,
+    input logic                          s3_stop,
+    input logic                          lo_sent,
+    input logic                          lo_hit,
+    input logic [                   1:0] hold,
+    input logic                          late_valid,
+    input logic [                   7:0] late_tag,
+    input logic                          wait_flush,
+    input logic                          rpl_issue,
+    input logic                          resp_valid,
+    input logic [                   1:0] resp_code,
+    input logic                          hop_rd_valid,
+    input logic                          hop_late_valid,
+    input logic [                   3:0] win_valid,
+    input logic [                   3:0] win_done,
+    input logic [                   3:0] win_wrapped,
+    input logic [         4*EPOCH_W-1:0] win_snoop0,
+    input logic [         4*EPOCH_W-1:0] win_snoop1,
+    input logic [                  15:0] win_bucket0,
+    input logic [                  15:0] win_bucket1,
+    input logic [        16*EPOCH_W-1:0] snoop_epochs
+);
+
+    function automatic int unsigned lin(input logic [LQ_PTR_W-1:0] ptr);
+        return ptr[LQ_IDX_W] * LQ_DEPTH + ptr[LQ_IDX_W-1:0];
+    endfunction
+
+    function automatic int unsigned lq_span(input logic [LQ_PTR_W-1:0] a, input logic [LQ_PTR_W-1:0] b);
+        return (lin(a) + 2 * LQ_DEPTH - lin(b)) % (2 * LQ_DEPTH);
+    endfunction
+
+    function automatic int unsigned at(input logic [LQ_PTR_W-1:0] ptr, input int unsigned n);
+        return (ptr[LQ_IDX_W-1:0] + n) % LQ_DEPTH;
+    endfunction
+
+    function automatic int unsigned sq_dist(input logic [SQ_PTR_W-1:0] a, input logic [SQ_PTR_W-1:0] b);
+        return SQ_PTR_W'(a - b);
+    endfunction
+
+    // ========================================================================
+    // Cycles since the last break of the proof's rules
+    // ========================================================================
+    // Stage contents are compared with the proof only once every load in
+    // flight entered under its rules.
+    logic [1:0] filter_last;
+    logic       squash_last;
+    logic       flush_last;
+    logic       rule_broken;
+    int unsigned calm;
+
+    assign rule_broken = hop_rd_valid || hop_late_valid || (filter != filter_last) ||
+                         (resp_valid && (resp_code != `NB_RESP_HIT)) || (flush_valid != squash_last) ||
+                         (hold != 2'b00);
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            filter_last <= filter;
+            squash_last <= 1'b0;
+            flush_last  <= 1'b0;
+            calm        <= 0;
+        end else begin
+            filter_last <= filter;
+            squash_last <= squash_valid;
+            flush_last  <= flush_valid;
+            calm        <= rule_broken ? 0 : ((calm < 1000) ? calm + 1 : calm);
+        end
+    end
+
+    // ========================================================================
+    // Stages from the compare stage back to the request stage
+    // ========================================================================
+    logic [3:0] st_valid;
+    logic [3:0] st_last;
+    logic [3:0] st_read;
+    logic [3:0] st_split;
+    logic [7:0] st_tag [0:3];
+    logic       busy;
+
+    always_comb begin
+        st_valid  = {rq_valid, s1_valid, s2_valid, s3_valid};
+        st_last   = {rq_last, s1_last, s2_last, 1'b1};
+        st_read   = {rq_read, s1_read, s2_read, s3_read};
+        st_split  = {rq_info[F_SPLIT], s1_info[F_SPLIT], s2_info[F_SPLIT], s3_info[F_SPLIT]};
+        st_tag[0] = s3_info[F_TAG+:8];
+        st_tag[1] = s2_info[F_TAG+:8];
+        st_tag[2] = s1_info[F_TAG+:8];
+        st_tag[3] = rq_info[F_TAG+:8];
+    end
+
+    assign busy = |st_valid;
+
+    // ========================================================================
+    // Queue and pipeline shape
+    // ========================================================================
+    logic pointers_ok;
+    logic sq_order_ok;
+    logic done_ok;
+    logic in_flight_ok;
+    logic lines_ok;
+    logic stamps_ok;
+
+    always_comb begin
+        int unsigned used;
+        int unsigned next;
+        int unsigned last_pos;
+        used        = lq_span(tail_ptr, head_ptr);
+        pointers_ok = (lq_span(chk_ptr, head_ptr) <= used) && (lq_span(rpl_ptr, chk_ptr) <= lq_span(tail_ptr, chk_ptr));
+
+        // store positions of the loads lie in the SQ and rise in program order
+        sq_order_ok = 1'b1;
+        last_pos    = 0;
+        for (int k = 0; k < LQ_DEPTH; k++) begin
+            int unsigned pos;
+            pos = sq_dist(entry_sq_pos[at(head_ptr, k)], sq_head_ptr);
+            if ((k < used) && entry_valid[at(head_ptr, k)]) begin
+                if ((pos > sq_dist(sq_tail_ptr, sq_head_ptr)) || (pos < last_pos)) sq_order_ok = 1'b0;
+                last_pos = pos;
+            end
+        end
+
+        // every load behind the read pointer has executed
+        done_ok = 1'b1;
+        for (int k = 0; k < LQ_DEPTH; k++) begin
+            if ((k < lq_span(rpl_ptr, head_ptr)) && !entry_done[at(head_ptr, k)]) done_ok = 1'b0;
+        end
+
+        // loads from chk_ptr to rpl_ptr in flight in age order
+        in_flight_ok = 1'b1;
+        next         = 0;
+        for (int x = 0; x < 4; x++) begin
+            if (st_valid[x] && st_last[x]) begin
+                if (st_tag[x] != entry_tag[at(chk_ptr, next)]) in_flight_ok = 1'b0;
+                next++;
+            end
+        end
+        if (next != lq_span(rpl_ptr, chk_ptr)) in_flight_ok = 1'b0;
+
+        // the first line of a split read runs one stage ahead of its second
+        lines_ok = (lo_sent == (rq_valid && !rq_last));
+        if (lo_sent && ((rpl_ptr == tail_ptr) || !entry_done[rpl_ptr[LQ_IDX_W-1:0]])) lines_ok = 1'b0;
+        for (int x = 0; x < 4; x++) begin
+            if (st_valid[x] && !st_last[x]) begin
+                if (!st_read[x] || !st_split[x]) lines_ok = 1'b0;
+                if (x == 3) begin
+                    if (st_tag[x] != entry_tag[rpl_ptr[LQ_IDX_W-1:0]]) lines_ok = 1'b0;
+                end else if (!(st_valid[x+1] && st_last[x+1] && st_read[x+1] && st_split[x+1] &&
+                               (st_tag[x+1] == st_tag[x]))) begin
+                    lines_ok = 1'b0;
+                end
+            end
+            if (st_valid[x] && st_last[x] && st_read[x] && st_split[x]) begin
+                if (x < 2) begin
+                    if (!lo_hit) lines_ok = 1'b0;
+                end else if (!(st_valid[x-1] && !st_last[x-1] && (st_tag[x-1] == st_tag[x]))) begin
+                    lines_ok = 1'b0;
+                end
+            end
+        end
+
+        // Snoop stamps run behind their counters unless a wrap was recorded.
+        // The fill and replay stamps are left out because a split load that
+        // waits for its second half does not latch a wrap of those counters.
+        stamps_ok = 1'b1;
+        for (int k = 0; k < 4; k++) begin
+            if (win_valid[k] && win_done[k] && !win_wrapped[k]) begin
+                if (win_snoop0[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket0[k*4+:4]*EPOCH_W+:EPOCH_W])
+                    stamps_ok = 1'b0;
+                if (win_snoop1[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket1[k*4+:4]*EPOCH_W+:EPOCH_W])
+                    stamps_ok = 1'b0;
+            end
+        end
+    end
+
+    a_prog_pointers :
+    assert property (@(posedge clk) disable iff (rst) pointers_ok);
+    a_prog_sq_order :
+    assert property (@(posedge clk) disable iff (rst) !flush_valid && !flush_last |-> sq_order_ok);
+    a_prog_done :
+    assert property (@(posedge clk) disable iff (rst) !flush_valid && !flush_last |-> done_ok);
+    a_prog_stamps :
+    assert property (@(posedge clk) disable iff (rst) stamps_ok);
+    a_prog_in_flight :
+    assert property (@(posedge clk) disable iff (rst) (calm >= 8) |-> in_flight_ok);
+    a_prog_lines :
+    assert property (@(posedge clk) disable iff (rst) (calm >= 8) |-> lines_ok);
+
+    // ========================================================================
+    // Reads, squash and flush
+    // ========================================================================
+    a_prog_answer :
+    assert property (@(posedge clk) disable iff (rst)
+        (calm >= 8) |-> (!(s1_valid && s1_read) || $past(rpl_issue)) &&
+                        (!(s2_valid && s2_read) || resp_valid) && (!(s3_valid && s3_read) || s3_hit));
+    a_prog_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        (hold != 2'b00) |-> $past(s3_stop && s3_read) || ($past(hold) != 2'b00));
+    a_prog_late :
+    assert property (@(posedge clk) disable iff (rst)
+        late_valid && !flush_valid && !flush_last |->
+            !busy && !wait_flush && (rpl_ptr == chk_ptr) && (chk_ptr != tail_ptr) &&
+            (late_tag == entry_tag[chk_ptr[LQ_IDX_W-1:0]]));
+    a_prog_squash_flush :
+    assert property (@(posedge clk) disable iff (rst)
+        wait_flush |-> !busy && !late_valid && ($past(squash_valid) || $past(wait_flush)));
+    a_prog_squash_tag :
+    assert property (@(posedge clk) disable iff (rst)
+        squash_last && !flush_last |->
+            (rpl_ptr == chk_ptr) && (entry_tag[at(chk_ptr, LQ_DEPTH - 1)] == $past(squash_tag)));
+
+    // ========================================================================
+    // Wait of the entry at chk_ptr against the steps left
+    // ========================================================================
+    logic [LQ_PTR_W-1:0] chk_last;
+    logic                head_ready;
+    logic                moved;
+    logic                void_wait;
+    logic                counted;
+    logic                head_stage_ok;
+    int unsigned         wait_count;
+
+    assign head_ready = (chk_ptr != tail_ptr) && entry_done[chk_ptr[LQ_IDX_W-1:0]] &&
+                        (sq_head_ptr == entry_sq_pos[chk_ptr[LQ_IDX_W-1:0]]);
+    assign moved      = (chk_ptr != chk_last);
+    assign counted    = !void_wait && !rule_broken && (calm >= 8) && head_ready && !moved;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            chk_last   <= '0;
+            void_wait  <= 1'b0;
+            wait_count <= 0;
+        end else begin
+            chk_last <= chk_ptr;
+            if (!head_ready || moved) begin
+                wait_count <= head_ready ? 1 : 0;
+                void_wait  <= rule_broken;
+            end else begin
+                wait_count <= wait_count + 1;
+                void_wait  <= void_wait || rule_broken;
+            end
+        end
+    end
+
+    always_comb begin
+        head_stage_ok = 1'b1;
+        for (int x = 0; x < 4; x++) begin
+            if (st_valid[x] && st_last[x] && (st_tag[x] == entry_tag[chk_ptr[LQ_IDX_W-1:0]])) begin
+                if (wait_count > (st_read[x] ? 9 : 3) - x) head_stage_ok = 1'b0;
+            end
+        end
+    end
+
+    a_prog_wait_stage :
+    assert property (@(posedge clk) disable iff (rst) counted |-> head_stage_ok);
+    a_prog_wait_first :
+    assert property (@(posedge clk) disable iff (rst)
+        counted && lo_sent && (rpl_ptr == chk_ptr) |-> (wait_count <= 5));
+    a_prog_wait_idle :
+    assert property (@(posedge clk) disable iff (rst)
+        counted && !busy && !late_valid |-> (wait_count <= 4));
+    a_prog_wait_late :
+    assert property (@(posedge clk) disable iff (rst) counted && late_valid |-> (wait_count <= 10));
+
+endmodule
+
+bind nb_lsu nb_lsu_progress_sva #(
+    .LQ_DEPTH(LQ_DEPTH),
+    .SQ_PTR_W(SQ_PTR_W),
+    .EPOCH_W (EPOCH_W)
+) u_progress_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .filter        (u_replay.filter),
+    .head_ptr      (lq_head_ptr),
+    .tail_ptr      (lq_tail_ptr),
+    .sq_head_ptr   (sq_head_ptr),
+    .sq_tail_ptr   (sq_tail_ptr),
+    .flush_valid   (s_flush_valid),
+    .squash_valid  (m_squash_valid),
+    .squash_tag    (m_squash_tag),
+    .entry_valid   (u_load_queue.u_entries.valid_reg),
+    .entry_done    (u_load_queue.u_entries.entry_done),
+    .entry_tag     (u_load_queue.u_entries.tag_reg),
+    .entry_sq_pos  (u_load_queue.u_entries.sq_pos_reg),
+    .chk_ptr       (u_replay.chk_ptr),
+    .rpl_ptr       (u_replay.rpl_ptr),
+    .rq_valid      (u_replay.rq_valid_reg),
+    .rq_last       (u_replay.rq_last_reg),
+    .rq_read       (u_replay.rq_read_reg),
+    .rq_info       (u_replay.rq_info_reg),
+    .s1_valid      (u_replay.s1_valid_reg),
+    .s1_last       (u_replay.s1_last_reg),
+    .s1_read       (u_replay.s1_read_reg),
+    .s1_info       (u_replay.s1_info_reg),
+    .s2_valid      (u_replay.s2_valid_reg),
+    .s2_last       (u_replay.s2_last_reg),
+    .s2_read       (u_replay.s2_read_reg),
+    .s2_info       (u_replay.s2_info_reg),
+    .s3_valid      (u_replay.s3_valid_reg),
+    .s3_read       (u_replay.s3_read_reg),
+    .s3_info       (u_replay.s3_info_reg),
+    .s3_hit        (u_replay.s3_hit_reg),
+    .s3_stop       (u_replay.s3_stop),
+    .lo_sent       (u_replay.lo_sent_reg),
+    .lo_hit        (u_replay.lo_hit_reg),
+    .hold          (u_replay.hold_reg),
+    .late_valid    (u_replay.late_valid_reg),
+    .late_tag      (u_replay.late_tag_reg),
+    .wait_flush    (u_replay.wait_flush_reg),
+    .rpl_issue     (u_replay.rpl_issue),
+    .resp_valid    (u_replay.m_rp_resp_valid),
+    .resp_code     (u_replay.m_rp_resp_code),
+    .hop_rd_valid  (u_replay.hop_rd_valid),
+    .hop_late_valid(u_replay.hop_late_valid),
+    .win_valid     (u_replay.win_valid),
+    .win_done      (u_replay.win_done),
+    .win_wrapped   (u_replay.win_wrapped),
+    .win_snoop0    (u_replay.win_snoop0),
+    .win_snoop1    (u_replay.win_snoop1),
+    .win_bucket0   (u_replay.win_bucket0),
+    .win_bucket1   (u_replay.win_bucket1),
+    .snoop_epochs  (u_replay.snoop_epochs)
 );
