@@ -3,7 +3,6 @@
 # ============================================================================
 include tools/tools.mk
 include tools/synth.mk
-include tools/pnr.mk
 
 BUILD      ?= build
 RTL_F      := rtl/nb_lsu.f
@@ -41,10 +40,19 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               load_to_use.rvwmo.91 load_to_use.tso.92 throughput.rvwmo.93 \
               replay_b2b.rvwmo.95 replay_b2b.tso.96 replay_miss.rvwmo.99 replay_miss.tso.100 \
               replay_flush.rvwmo.101 replay_flush.tso.102 \
-              io_atomic.rvwmo.51 io_atomic.tso.52
+              io_atomic.rvwmo.51 io_atomic.tso.52 \
+              l1d_locked_inv.rvwmo.61 l1d_locked_inv.tso.62 l1d_permission_fill.rvwmo.63 \
+              l1d_permission_fill.tso.64 sr4_slow_device.rvwmo.65 sr4_slow_device.tso.66 \
+              random_nrm.rvwmo.67 random_nrm.tso.68 random_no_reorder.rvwmo.69 \
+              random_replay_all.tso.69 \
+              head_ops.rvwmo.121 head_ops.tso.122 head_faults.rvwmo.125 head_faults.tso.126 \
+              head_flush.rvwmo.129 head_flush.tso.130 head_regs.rvwmo.131 head_regs.tso.132 \
+              head_io_atomic.rvwmo.127 head_io_atomic.tso.128 replay_port.rvwmo.94 \
+              replay_younger.rvwmo.97 replay_younger.tso.98 head_reservation.rvwmo.123 \
+              head_reservation.tso.124
 
 # Top-level tests listed as known issues, kept out of the coverage runs until they pass
-TOP_OPEN_TESTS := replay_port.rvwmo.94 replay_younger.rvwmo.97 replay_younger.tso.98
+TOP_OPEN_TESTS :=
 
 # Program traces through the LSU, then the replay-rate target on each program
 PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \
@@ -60,6 +68,13 @@ TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all
               litmus_mp.rvwmo.50 litmus_mp.tso.51 litmus_sb.rvwmo.52 litmus_sb.tso.53 \
               litmus_lb.rvwmo.54 litmus_lb.tso.55 litmus_corr.rvwmo.56 litmus_corr.tso.57 \
               litmus_2+2w.rvwmo.58 litmus_2+2w.tso.59 litmus_iriw.rvwmo.60 litmus_iriw.tso.61
+
+# Two harts: directed review cases and the specification's corner cases
+TOP_TESTS  += dr03_fence_tso.rvwmo.71 dr03_fence_tso.tso.72 dr05_tso_mp.tso.73 \
+              dr05_tso_mp.rvwmo.74 dr06_sc_timeout.rvwmo.75 dr06_sc_timeout.tso.76 \
+              sr2_spin.rvwmo.77 sr2_spin.tso.78 cross_inv.rvwmo.79 cross_inv.tso.80 \
+              compare_inv_flush.rvwmo.81 compare_inv_flush.tso.82 write_restore.rvwmo.83 \
+              write_restore.tso.84 pred_flushed.rvwmo.85 pred_flushed.tso.86
 
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
@@ -103,12 +118,15 @@ else
 test: regress
 endif
 
+# A program named by another folder is looked up by name among the test cases
 PROG_DIR   := $(BUILD)/prog
+PROG_SRC    = $(or $(wildcard $(PROG)),$(wildcard dv/tests/cases/$(notdir $(PROG))))
 PROG_TRACE  = $(PROG_DIR)/$(basename $(notdir $(PROG))).trace
 
 single:
 	@mkdir -p $(BUILD)/single
-	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG))
+	$(if $(PROG),$(if $(PROG_SRC),,$(error no program $(PROG))))
+	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG_SRC))
 	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
 	  +TEST=$(or $(TEST),$(if $(PROG),prog_rate,$(if $(LITMUS),litmus,mp_random))) \
 	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
@@ -233,21 +251,12 @@ synth:
 	@cat $(BUILD)/synth/results.txt
 
 # ----------------------------------------------------------------------------
-# Layout of one unit at full size, routed and proved equal (outside CI)
+# Layout at reduced sizes, equivalence and gate-level run (outside CI)
 # ----------------------------------------------------------------------------
-PNR_UNIT    ?= nb_lsu_queue_ctrl
-PNR_DIR     := $(BUILD)/pnr/$(PNR_UNIT)
-RTL_SOURCES := $(shell grep -v '^+' $(RTL_F))
+include tools/pnr.mk
 
 pnr:
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/syn
-	$(call SYNTH_RUN,$(RTL_F),$(PNR_UNIT),syn/nb_lsu.sdc,$(PNR_DIR)/syn) > $(PNR_DIR)/synth.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/synth.log; exit 1; }
-	$(call PNR_RUN,$(PNR_UNIT),$(PNR_DIR)) > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; exit 1; }
-	python3 syn/pnr/check.py $(PNR_DIR) $(PNR_UNIT)
-	($(call PNR_EQ_RUN,$(PNR_UNIT),$(PNR_DIR),$(RTL_SOURCES))) > $(PNR_DIR)/equivalence.log 2>&1 \
-	  || { tail -5 $(PNR_DIR)/equivalence.log; exit 1; }
-	@echo "pnr $(PNR_UNIT): routed netlist equal to the RTL"
+	@rc=0; $(MAKE) --no-print-directory -k $(PNR_PASSES) || rc=1; $(PNR_SUMMARY); exit $$rc
 
 tool-versions:
 	@$(TOOL_VERSIONS)

@@ -10,7 +10,7 @@ were given only the requirements and the plan. They worked concrete cases throug
 it and reported faults they could show. A second review of the plan added six
 cases, and the two protocol models (``make model``) found four more. The change
 from one replay at a time to the replay pipeline was reviewed in the same way and
-added seven cases. Each finding
+added eight cases. Each finding
 names the failing case, its severity, the fix and the test or run that covers it.
 Tests are named as the regression names them (``make test``). Where the covering
 test is not yet written, the finding says so, and the gap is also listed in the
@@ -44,7 +44,7 @@ The findings of the first review are listed below.
      - RVWMO ``sd A; fence.tso; sd F``: the barrier reaches the SB ahead of A, so F can drain first.
      - Ordering violation
      - FENCE.TSO takes an SQ entry and becomes the SB barrier when the SQ moves it there, in order with the stores.
-     - ``unit.store_buffer`` (barrier case), model ``lsu_replay``. The two-hart test is not yet written.
+     - ``top.dr03_fence_tso.rvwmo`` and ``.tso`` (graph and per-poll values), ``unit.store_buffer`` (barrier case), model ``lsu_replay``
    * - DR-04
      - A mismatching load and a younger store of its stale value are both counted commit-ready before the squash.
      - Data corruption
@@ -54,12 +54,12 @@ The findings of the first review are listed below.
      - TSO MP: the invalidation of B is reported after the fill of A, so the ordering check sees B's bucket unchanged.
      - Ordering violation
      - L1D rule: an invalidation is reported in the cycle it takes effect, ahead of later fills, responses and acknowledges.
-     - Testbench L1D model assertion. The two-hart MP litmus run is not yet written.
+     - Testbench L1D model, ``top.dr05_tso_mp.tso`` and ``.rvwmo`` (300 rounds with residency, fill delay and invalidation rate drawn per round)
    * - DR-06
      - An SC after the LR lock timed out, before the remote store's invalidation arrives, succeeds and loses the remote update.
      - Data corruption
      - The reservation is cleared in the cycle the timeout unlock is sent.
-     - ``unit.store_buffer`` (head case), model ``lsu_pipe``. The two-hart test is not yet written.
+     - ``top.dr06_sc_timeout.rvwmo`` and ``.tso``, ``unit.store_buffer`` (head case), model ``lsu_pipe``
    * - DR-07
      - A store that misses the DTLB never resolves. A split store is resolved after its first half, and a younger load to the second line commits stale bytes.
      - Hang, data corruption
@@ -69,7 +69,7 @@ The findings of the first review are listed below.
      - A counter wraps in the cycle a load in L1 stamps it, and after a full period the stamp reads unchanged.
      - Ordering violation (rare)
      - Stages L1 to L3 record a wrap of the counters they stamped and set the flag when L3 writes the entry.
-     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters, ``make formal`` replay proof with one-bit epochs (bounded, depth 20).
+     - ``unit.replay`` and ``unit.load_pipe`` with narrow counters (three-bit epochs in the load pipe test), ``make formal`` replay proof with one-bit epochs (bounded, depth 12).
    * - DR-09
      - A load searching in the cycle an older store resolves in S2 sees it unresolved, so half the loads replay.
      - Target missed
@@ -121,7 +121,7 @@ The second review of the plan found the cases below.
      - A hart spinning on LR keeps its line locked, and the lock holder never gets write permission.
      - Hang
      - An LR or AMO first unlocks any held line, and the L1D performs deferred invalidations before granting a new lock.
-     - Model ``lsu_pipe``, ``unit.store_buffer`` (head case). The two-hart spin test is not yet written.
+     - ``top.sr2_spin.rvwmo`` and ``.tso``, model ``lsu_pipe``, ``unit.store_buffer`` (head case)
    * - SR-3
      - With a full window, a flush after the youngest op names the head tag and removes every op.
      - Hang
@@ -131,7 +131,7 @@ The second review of the plan found the cases below.
      - A slow uncached read answered miss is repeated and reads the device twice.
      - Data loss, hang
      - An uncached read is performed once. The L1D keeps the data under the MSHR, and the repeated request collects it.
-     - Interface rule and head engine (``unit.store_buffer``). The testbench L1D does not yet model a slow device.
+     - ``top.sr4_slow_device.rvwmo`` and ``.tso`` (the testbench device returns a new value on every read), ``unit.store_buffer``
    * - SR-5
      - A pending mode change never takes effect under steady traffic.
      - Hang
@@ -158,7 +158,7 @@ The protocol models found the cases below, each a counterexample to an earlier f
      - TSO, no-unresolved-store with no-recent-miss: a line gains write permission without a fill event, so the fill epoch misses an incoming edge and a forbidden outcome commits.
      - Ordering violation
      - Every gain of write permission is reported as a fill, and granting it invalidates every other copy.
-     - Model ``lsu_replay`` (SC order program). The testbench L1D does not yet report permission gains.
+     - Model ``lsu_replay`` (SC order program), ``top.l1d_permission_fill.rvwmo`` and ``.tso``
    * - MF-2
      - TSO, two SB entries for line A: the older is refused for a miss, and after the fill the L1D takes the younger as the refused line sent again, so the older value is left in memory.
      - Data corruption
@@ -210,15 +210,20 @@ fault in the design as built, and the reason is given in place of a fix.
    * - PR-5
      - The replay epoch counted at request also counts the load's own read and reads of younger loads, so under no-reorder every load read ahead replays.
      - Extra replays
-     - The replay stamp is compared with the replay epoch when the read pointer selects the load, plus a read of an older load leaving in that cycle.
+     - The replay epoch counts only reads taken at compare (PR-8), which always belong to older loads. The select also counts older reads still in flight.
      - ``unit.replay`` (load needing none between replayed loads, older-replay cases)
    * - PR-6
      - Replay epoch wraps while a load is in L1 to L3 and no flag is set, so after a full period the load reads as unreordered.
      - Ordering violation (rare)
-     - No fault. The load pipe latches a wrap of the replay epoch in L1 to L3 together with the snoop and fill wraps, and the load queue sets the flag in every executed entry.
-     - Load pipe wrap latch (read, not tested by a new case), ``unit.replay`` wrap case
+     - No fault. The load pipe latches a wrap of the replay epoch in L1 to L3 together with the snoop and fill wraps, and the load queue sets the flag in every executed entry. A split load takes its fill and replay stamps with its first line. The hold register keeps that line's wraps up to L3, and in the entry write cycle the second line's own L3 term adds the fill and replay wraps while the hold path adds the first line's bucket.
+     - ``unit.load_pipe`` (each counter wrapping in L1, L2, L3 and the hold cycle of a split load at three-bit epochs, and re-issued loads with random wraps), ``unit.replay`` wrap case
    * - PR-7
      - A squash is driven in the cycle a flush at an older tag removes its load, and the ROB later flushes at a tag that may belong to a new op.
      - Undefined outcome
      - A squash and late result whose load is removed by a flush in the same cycle are not sent.
      - Replay checker (no squash of a removed load), ``unit.replay`` (flushes aimed at loads in flight)
+   * - PR-8
+     - Reads dropped after a miss, a mismatch or a rewind, and reads of loads that pass needing none, advance the replay epoch, so loads count as reordered for reads whose data was never used (``top.random.rvwmo.1`` replays 634 loads per thousand).
+     - Target missed
+     - The replay epoch counts a read when compare takes it. The select counts older reads still in flight as taken, and loads in flight are marked when an older read is taken.
+     - ``unit.replay`` (dropped read marks nothing, read sent again after a miss marks earlier loads, epoch checked against every pass), ``make formal`` replay proof (reordered only by taken reads)
