@@ -510,7 +510,8 @@ module nb_lsu_fv_progress #(
         if (expect_pos != rd_off) in_flight_ok = 1'b0;
     end
 
-    // Stamps run behind their epoch counters unless a wrap was recorded
+    // Stamps of a checked load run behind their counters unless a wrap was
+    // recorded
     logic stamps_ok;
     logic entries_done;
 
@@ -520,7 +521,7 @@ module nb_lsu_fv_progress #(
         for (int i = 0; i < 4; i++) begin
             logic [IDX_W-1:0] head_offset;
             head_offset = IDX_W'(i - head_idx);
-            if (in_queue[i] && done[i] && !wrapped[i]) begin
+            if (in_queue[i] && done[i] && !nocheck[i] && !wrapped[i]) begin
                 if (snoop0[i] > snoop_epochs[bucket0_bit[i]*EPOCH_W+:EPOCH_W]) stamps_ok = 1'b0;
                 if (snoop1[i] > snoop_epochs[bucket1_bit[i]*EPOCH_W+:EPOCH_W]) stamps_ok = 1'b0;
                 if (fill_stamp[i] > fill_epoch) stamps_ok = 1'b0;

@@ -877,6 +877,7 @@ module nb_lsu_progress_sva #(
     input logic                          hop_late_valid,
     input logic [                   3:0] win_valid,
     input logic [                   3:0] win_done,
+    input logic [                   3:0] win_nocheck,
     input logic [                   3:0] win_wrapped,
     input logic [         4*EPOCH_W-1:0] win_snoop0,
     input logic [         4*EPOCH_W-1:0] win_snoop1,
@@ -1021,12 +1022,13 @@ module nb_lsu_progress_sva #(
             end
         end
 
-        // Snoop stamps run behind their counters unless a wrap was recorded.
+        // Snoop stamps of a checked load run behind their counters unless a
+        // wrap was recorded.
         // The fill and replay stamps are left out because a split load that
         // waits for its second half does not latch a wrap of those counters.
         stamps_ok = 1'b1;
         for (int k = 0; k < 4; k++) begin
-            if (win_valid[k] && win_done[k] && !win_wrapped[k]) begin
+            if (win_valid[k] && win_done[k] && !win_nocheck[k] && !win_wrapped[k]) begin
                 if (win_snoop0[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket0[k*4+:4]*EPOCH_W+:EPOCH_W])
                     stamps_ok = 1'b0;
                 if (win_snoop1[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket1[k*4+:4]*EPOCH_W+:EPOCH_W])
@@ -1177,6 +1179,7 @@ bind nb_lsu nb_lsu_progress_sva #(
     .hop_late_valid(u_replay.hop_late_valid),
     .win_valid     (u_replay.win_valid),
     .win_done      (u_replay.win_done),
+    .win_nocheck   (u_replay.win_nocheck),
     .win_wrapped   (u_replay.win_wrapped),
     .win_snoop0    (u_replay.win_snoop0),
     .win_snoop1    (u_replay.win_snoop1),
