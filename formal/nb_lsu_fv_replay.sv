@@ -112,14 +112,16 @@ module nb_lsu_fv_replay #(
     logic [PTR_W-1:0] rpl_ptr;
     logic [PTR_W-1:0] chk_ptr;
     logic [PTR_W-1:0] checked;
+    logic [PTR_W-1:0] rpl_depth;
     logic [PTR_W-1:0] win_room;
     logic [PTR_W-1:0] chk_room;
 
-    assign used     = tail - head;
-    assign sq_used  = sq_tail - sq_head;
-    assign checked  = chk_ptr - head;
-    assign win_room = tail - rpl_ptr;
-    assign chk_room = tail - chk_ptr;
+    assign used      = tail - head;
+    assign sq_used   = sq_tail - sq_head;
+    assign checked   = chk_ptr - head;
+    assign rpl_depth = rpl_ptr - head;
+    assign win_room  = tail - rpl_ptr;
+    assign chk_room  = tail - chk_ptr;
 
     // ========================================================================
     // Entry state
@@ -259,7 +261,7 @@ module nb_lsu_fv_replay #(
         .win_bucket1        (win_bucket1),
         .win_fill           (win_fill),
         .win_rpl            (win_rpl),
-        .det_tag            (base_tag + TAG_W'(rpl_ptr - head)),
+        .det_tag            (base_tag + TAG_W'(rpl_depth)),
         .det_pa             (pa[rpl_idx]),
         .det_pa_hi          (pa[rpl_idx][PA_W-1:OFF_W] + 1'b1),
         .det_size           (size[rpl_idx]),
