@@ -24,11 +24,12 @@ project.
      - Item
      - Reason or state
    * - NB-1
-     - Unbounded proofs of forwarding, the replay rule and head progress
-     - ``make formal`` proves load queue order by induction and checks the
-       other three properties to depths 8, 12 and 24 only (head progress bound
-       11 cycles). The replay proof stops at depth 12 because each step of the
-       replay pipeline roughly triples its run time.
+     - Unbounded proof of the replay rule
+     - ``make formal`` proves load queue order (k-induction, k = 6), forwarding
+       (k = 3) and head progress (k = 3, bound 11 cycles) at four-entry queues,
+       and checks the replay rule to depth 12 only. Induction for it needs
+       replay-pipeline invariants not yet written, and PDR gave no result
+       within 25 minutes.
    * - NB-2
      - Resets, faults and agent readers in two-hart runs
      - The two-hart random runs use neither resets nor faults, and agents act
@@ -177,3 +178,10 @@ corruption or hangs seen in any run.
        read as an older replay
      - It costs replays, never correctness. Reads dropped after a miss, a
        mismatch or a rewind no longer count.
+   * - KW-22
+     - A load's replay-epoch stamp was seen behind a wrapped replay epoch with
+       its wrapped flag clear (``top.random.rvwmo.1``, with the stamp
+       assertion of the progress checker applied to replay stamps)
+     - Once the counter climbs back to the stamp value the load could pass
+       without a replay. The progress checker asserts snoop stamps only until
+       the path that misses the wrap is found.
