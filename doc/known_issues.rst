@@ -112,14 +112,15 @@ corruption or hangs seen in any run.
      - The id shares the store pointer field. A load can wake early, never
        late.
    * - KW-9
-     - The store-address add (from ``s_sta_offset`` to the S1 address register)
-       misses the clock by 128 ps with ideal clocks and fan-out wires, and the
-       replay check and read pointers and the re-issue pick, all starting at
-       the LQ head pointer, are the worst register-to-register paths
-     - +116 ps by the layout estimate (``make synth``), and the same add met
-       with +125 ps in an earlier run, so it sits at the edge of synthesis's
-       area-for-time trade-off. The reduced-size layout (``make pnr``) meets
-       the clock at both corners.
+     - With ideal clocks and fan-out wires, synthesis misses 360 MHz on input
+       paths: -128 ps on the store-address add (``s_sta_offset`` to the S1
+       address register) in one run, and -343 ps from ``s_head_tag`` into the
+       store queue search group registers in a run after the replay-epoch
+       change
+     - The layout estimate meets the clock in both runs (+116 ps and +108 ps),
+       the best run of the flush fix met with +11.6 ps, and the reduced-size
+       layout (``make pnr``) meets the clock at both corners. The figures move
+       with synthesis's area-for-time trade-off from run to run.
    * - KW-10
      - In the cycle after a flush the load queue window still reports the
        removed entries as valid
