@@ -883,7 +883,11 @@ module nb_lsu_progress_sva #(
     input logic [         4*EPOCH_W-1:0] win_snoop1,
     input logic [                  15:0] win_bucket0,
     input logic [                  15:0] win_bucket1,
-    input logic [        16*EPOCH_W-1:0] snoop_epochs
+    input logic [         4*EPOCH_W-1:0] win_fill,
+    input logic [         4*EPOCH_W-1:0] win_rpl,
+    input logic [        16*EPOCH_W-1:0] snoop_epochs,
+    input logic [           EPOCH_W-1:0] fill_epoch,
+    input logic [           EPOCH_W-1:0] rpl_epoch
 );
 
     function automatic int unsigned lin(input logic [LQ_PTR_W-1:0] ptr);
@@ -1022,16 +1026,19 @@ module nb_lsu_progress_sva #(
             end
         end
 
-        // Snoop stamps of a checked load run behind their counters unless a
-        // wrap was recorded.
-        // The fill and replay stamps are left out because a split load that
-        // waits for its second half does not latch a wrap of those counters.
+        // Stamps of a checked load run behind their counters unless a wrap
+        // was recorded. Ops done at the head are skipped, because no stamps
+        // are written for them and their fields keep an earlier load's values.
         stamps_ok = 1'b1;
         for (int k = 0; k < 4; k++) begin
             if (win_valid[k] && win_done[k] && !win_nocheck[k] && !win_wrapped[k]) begin
                 if (win_snoop0[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket0[k*4+:4]*EPOCH_W+:EPOCH_W])
                     stamps_ok = 1'b0;
                 if (win_snoop1[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket1[k*4+:4]*EPOCH_W+:EPOCH_W])
+                    stamps_ok = 1'b0;
+                if (win_fill[k*EPOCH_W+:EPOCH_W] > fill_epoch)
+                    stamps_ok = 1'b0;
+                if (win_rpl[k*EPOCH_W+:EPOCH_W] > rpl_epoch)
                     stamps_ok = 1'b0;
             end
         end
@@ -1185,5 +1192,9 @@ bind nb_lsu nb_lsu_progress_sva #(
     .win_snoop1    (u_replay.win_snoop1),
     .win_bucket0   (u_replay.win_bucket0),
     .win_bucket1   (u_replay.win_bucket1),
-    .snoop_epochs  (u_replay.snoop_epochs)
+    .win_fill      (u_replay.win_fill),
+    .win_rpl       (u_replay.win_rpl),
+    .snoop_epochs  (u_replay.snoop_epochs),
+    .fill_epoch    (u_replay.fill_epoch),
+    .rpl_epoch     (u_replay.rpl_epoch)
 );
