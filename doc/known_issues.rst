@@ -179,10 +179,3 @@ corruption or hangs seen in any run.
        read as an older replay
      - It costs replays, never correctness. Reads dropped after a miss, a
        mismatch or a rewind no longer count.
-   * - KW-22
-     - A load's replay-epoch stamp was seen behind a wrapped replay epoch with
-       its wrapped flag clear (``top.random.rvwmo.1``, with the stamp
-       assertion of the progress checker applied to replay stamps)
-     - Once the counter climbs back to the stamp value the load could pass
-       without a replay. The progress checker asserts snoop stamps only until
-       the path that misses the wrap is found.
