@@ -85,6 +85,11 @@ targets are the requirements' figures.
 | Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
 | Lint (Verilator -Wall, slang) at full size and four-entry queues | clean | `make lint` |
 | Elaboration check (latches, loops, undriven or multiply driven nets) | clean | `make elab` |
+| Formal at four-entry queues: LQ order, forwarding, head progress (bound 11 cycles) | proved by k-induction (k = 6, 3, 3) | `make formal` |
+| Formal at four-entry queues: replay rule | bounded, depth 12 | `make formal` |
+| Mutants, thirty one-line faults across the units | 30 of 30 killed, none waived | `make mutants` |
+| RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,014 of 2,015), branches 99.6% (677 of 680), five exclusions | `make coverage` |
+| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | 19 minutes | `.ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay and store buffer | 772,079 states, no error | `make model` |
 | Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 389,695 cells (74,132 registers, 2 macros), 56,149 um2 | `make synth` |
