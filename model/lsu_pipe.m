@@ -16,6 +16,9 @@ const
   REMOTE_VALUE  : 3;
   LOCK_TIMEOUT  : 3;
   DEFER_LIMIT   : LOCK_TIMEOUT + 3;
+  LOAD_COUNT    : 3;
+  RUN_WRITES    : 2;
+  RUN_FLUSHES   : 1;
 
 -- ============================================================================
 -- Types
@@ -38,7 +41,7 @@ type
   Search      : enum { SEARCH_NONE, SEARCH_FORWARD, SEARCH_WAIT };
   ParkCause   : enum { PARK_MISS, PARK_RETRY, PARK_TLB, PARK_STORE, PARK_PRED };
   ReplayPhase : enum { REPLAY_IDLE, REPLAY_SENT, REPLAY_WAIT_FILL };
-  Scenario    : enum { PIPE, LR_SPIN };
+  Scenario    : enum { PIPE, LR_SPIN, RUN };
   Second      : enum { NO_SECOND, SECOND_A, SECOND_B, SECOND_A_PARTIAL };
   LockPhase   : enum { LOCK_IDLE, LOCK_READ, LOCK_HELD, LOCK_UNLOCK, LOCK_SC,
                        LOCK_DONE };
@@ -59,6 +62,8 @@ type
     woken     : boolean;
     performed : boolean;
   end;
+
+  StoreArray : array[StoreId] of Store;
 
   Load : record
     phase         : LoadPhase;
@@ -104,6 +109,56 @@ type
     defer_age   : 0..DEFER_LIMIT+1;
   end;
 
+  LoadId      : 0..LOAD_COUNT-1;
+  LoadChoice  : 0..LOAD_COUNT;
+  Version     : 0..RUN_WRITES;
+  Filter      : enum { FILTER_SNOOP, FILTER_MISS, FILTER_NO_REORDER,
+                       FILTER_ALL };
+  RunPhase    : enum { RUN_WAIT, RUN_EXECUTED, RUN_CHECKED };
+  ReadState   : enum { READ_NONE, READ_SENT, READ_DATA, READ_MISS,
+                       READ_RETRY };
+  Extra       : enum { EXTRA_NONE, EXTRA_BARRIER, EXTRA_FLUSH };
+  Variant     : enum { VARIANT_PLAN, VARIANT_PASS_BARRIER, VARIANT_NO_HOLD };
+
+  RunLoad : record
+    line       : Line;
+    phase      : RunPhase;
+    value      : Value;
+    value_ok   : boolean;
+    reordered  : boolean;
+    snoop      : boolean;
+    filled     : boolean;
+    replayed   : boolean;
+    forced     : boolean;
+    read       : ReadState;
+    count      : Count;
+    hit        : boolean;
+    data       : Value;
+    read_ok    : boolean;
+    sb_hit     : boolean;
+    sb_held    : boolean;
+    sb_value   : Value;
+    since      : Version;
+  end;
+
+  Run : record
+    variant         : Variant;
+    filter          : Filter;
+    barrier         : boolean;
+    barrier_done    : boolean;
+    flushing        : boolean;
+    store_version   : Version;
+    pointer         : LoadChoice;
+    squash_out      : boolean;
+    squash_sent     : boolean;
+    squashed        : LoadId;
+    version         : Version;
+    history         : array[Version] of array[Line] of Value;
+    writes_left     : 0..RUN_WRITES;
+    flushes_left    : 0..RUN_FLUSHES;
+    broken          : boolean;
+  end;
+
   Cache : record
     memory      : array[Line] of Value;
     present     : array[Line] of boolean;
@@ -129,11 +184,13 @@ var
   predicted  : boolean;
   a_initial  : boolean;
   b_initial  : boolean;
-  store      : array[StoreId] of Store;
+  store      : StoreArray;
   load       : Load;
   replay     : Replay;
   cache      : Cache;
   lock       : Lock;
+  run        : Run;
+  run_load   : array[LoadId] of RunLoad;
 
 -- ============================================================================
 -- Helpers
@@ -257,6 +314,135 @@ begin
          & forall k : StoreId do !store[k].used | store[k].where = RETIRED end;
 end;
 
+-- Wake refused entries, release held ones, take line write responses in
+-- request order, insert the store leaving the SQ and pick one line write
+procedure StoreBufferCycle(old_store : StoreArray; left_sq : StoreChoice;
+                           fill : boolean);
+var oldest   : StoreChoice;
+    sent     : boolean;
+    eligible : boolean;
+begin
+  -- wake refused entries, release held ones
+  for k : StoreId do
+    if old_store[k].used & old_store[k].where = IN_SB then
+      if old_store[k].sb = SB_REFUSED & old_store[k].refusal != REFUSE_ORDER
+         & !old_store[k].woken then
+        if old_store[k].refusal = REFUSE_MISS then
+          store[k].woken := fill;
+        elsif old_store[k].refusal = REFUSE_BUSY then
+          store[k].woken := fill | old_store[k].count = 1;
+          if !store[k].woken then
+            store[k].count := old_store[k].count - 1;
+          end;
+        end;
+      elsif old_store[k].sb = SB_HOLD then
+        if old_store[k].count = 1 then
+          store[k].where := RETIRED;
+          undefine store[k].sb;
+          undefine store[k].count;
+        else
+          store[k].count := old_store[k].count - 1;
+        end;
+      end;
+    end;
+  end;
+
+  -- line write responses in request order
+  for k : StoreId do
+    if old_store[k].used & old_store[k].where = IN_SB
+       & old_store[k].sb = SB_SENT then
+      if old_store[k].count = 2 then
+        store[k].count := 1;
+      else
+        alias s : store[k] do
+          if mode = TSO & cache.order_block & cache.order_line != s.line then
+            s.sb      := SB_REFUSED;
+            s.refusal := REFUSE_ORDER;
+            undefine s.count;
+            undefine s.woken;
+          else
+            if mode = TSO & cache.order_block then
+              cache.order_block := false;
+              undefine cache.order_line;
+            end;
+            if cache.present[s.line] then
+              for j : StoreId do
+                if j > k & store[j].used
+                   & (mode = TSO | store[j].line = s.line) then
+                  assert !store[j].performed "line writes perform out of order";
+                end;
+              end;
+              cache.memory[s.line] := s.value;
+              s.performed := true;
+              s.sb        := SB_HOLD;
+              s.count     := HOLD_CYCLES;
+              undefine s.refusal;
+              undefine s.woken;
+            else
+              s.sb    := SB_REFUSED;
+              s.woken := false;
+              if !cache.mshr_valid | cache.mshr_line = s.line then
+                if !cache.mshr_valid then
+                  cache.mshr_valid := true;
+                  cache.mshr_line  := s.line;
+                end;
+                cache.mshr_named := true;
+                s.refusal := REFUSE_MISS;
+                undefine s.count;
+              else
+                s.refusal := REFUSE_BUSY;
+                s.count   := BUSY_WAIT;
+              end;
+              if mode = TSO & !cache.order_block then
+                cache.order_block := true;
+                cache.order_line  := s.line;
+              end;
+            end;
+          end;
+        end;
+      end;
+    end;
+  end;
+
+  -- insert, then pick one line write
+  if left_sq != STORE_COUNT then
+    store[left_sq].where := IN_SB;
+    store[left_sq].sb    := SB_READY;
+  end;
+
+  -- In TSO the oldest unsent entry goes first, so entries refused for order
+  -- are sent again in age order right behind the oldest refused one.
+  oldest := STORE_COUNT;
+  sent   := false;
+  for k : StoreId do
+    if !sent & store[k].used & store[k].where = IN_SB
+       & (store[k].sb = SB_READY | store[k].sb = SB_REFUSED) then
+      eligible := store[k].sb = SB_READY
+                  | (store[k].refusal = REFUSE_ORDER & oldest = STORE_COUNT)
+                  | (store[k].refusal != REFUSE_ORDER & store[k].woken);
+      -- An older entry for the same line must be acknowledged first, in
+      -- both modes. In TSO the L1D lifts its order block on the next ordered
+      -- write of the refused line, which must then be the refused entry.
+      for j : StoreId do
+        if j < k & store[j].used & store[j].where = IN_SB
+           & store[j].line = store[k].line & store[j].sb != SB_HOLD then
+          eligible := false;
+        end;
+      end;
+      if eligible & (mode = RVWMO | oldest = STORE_COUNT) then
+        store[k].sb    := SB_SENT;
+        store[k].count := 2;
+        undefine store[k].refusal;
+        undefine store[k].woken;
+        sent := true;
+      end;
+      if oldest = STORE_COUNT then
+        oldest := k;
+      end;
+    end;
+  end;
+end;
+
 -- ============================================================================
 -- Start states
 -- ============================================================================
@@ -314,6 +500,8 @@ ruleset m : Mode; first : Line; second : Second; all : boolean; pred : boolean;
     load.phase := LOAD_IDLE;
     undefine replay;
     replay.phase := REPLAY_IDLE;
+    undefine run;
+    undefine run_load;
 
     a_initial  := a_present;
     b_initial  := b_present;
@@ -340,7 +528,7 @@ ruleset issue : boolean; resolve : StoreChoice; arrive : StoreChoice;
     & !AllDone()
   ==>
   var
-    old_store  : array[StoreId] of Store;
+    old_store  : StoreArray;
     old_load   : Load;
     old_replay : Replay;
     old_cache  : Cache;
@@ -352,9 +540,6 @@ ruleset issue : boolean; resolve : StoreChoice; arrive : StoreChoice;
     hit        : boolean;
     miss       : boolean;
     value      : Value;
-    oldest     : StoreChoice;
-    eligible   : boolean;
-    sent       : boolean;
   begin
     old_store  := store;
     old_load   := load;
@@ -650,131 +835,7 @@ ruleset issue : boolean; resolve : StoreChoice; arrive : StoreChoice;
       end;
     end;
 
-    -- ------------------------------------------------------------------------
-    -- Store buffer: wake refused entries, release held ones
-    -- ------------------------------------------------------------------------
-    for k : StoreId do
-      if old_store[k].used & old_store[k].where = IN_SB then
-        if old_store[k].sb = SB_REFUSED & old_store[k].refusal != REFUSE_ORDER
-           & !old_store[k].woken then
-          if old_store[k].refusal = REFUSE_MISS then
-            store[k].woken := fill;
-          elsif old_store[k].refusal = REFUSE_BUSY then
-            store[k].woken := fill | old_store[k].count = 1;
-            if !store[k].woken then
-              store[k].count := old_store[k].count - 1;
-            end;
-          end;
-        elsif old_store[k].sb = SB_HOLD then
-          if old_store[k].count = 1 then
-            store[k].where := RETIRED;
-            undefine store[k].sb;
-            undefine store[k].count;
-          else
-            store[k].count := old_store[k].count - 1;
-          end;
-        end;
-      end;
-    end;
-
-    -- ------------------------------------------------------------------------
-    -- Line write responses, in request order
-    -- ------------------------------------------------------------------------
-    for k : StoreId do
-      if old_store[k].used & old_store[k].where = IN_SB
-         & old_store[k].sb = SB_SENT then
-        if old_store[k].count = 2 then
-          store[k].count := 1;
-        else
-          alias s : store[k] do
-            if mode = TSO & cache.order_block & cache.order_line != s.line then
-              s.sb      := SB_REFUSED;
-              s.refusal := REFUSE_ORDER;
-              undefine s.count;
-              undefine s.woken;
-            else
-              if mode = TSO & cache.order_block then
-                cache.order_block := false;
-                undefine cache.order_line;
-              end;
-              if cache.present[s.line] then
-                for j : StoreId do
-                  if j > k & store[j].used
-                     & (mode = TSO | store[j].line = s.line) then
-                    assert !store[j].performed "line writes perform out of order";
-                  end;
-                end;
-                cache.memory[s.line] := s.value;
-                s.performed := true;
-                s.sb        := SB_HOLD;
-                s.count     := HOLD_CYCLES;
-                undefine s.refusal;
-                undefine s.woken;
-              else
-                s.sb    := SB_REFUSED;
-                s.woken := false;
-                if !cache.mshr_valid | cache.mshr_line = s.line then
-                  if !cache.mshr_valid then
-                    cache.mshr_valid := true;
-                    cache.mshr_line  := s.line;
-                  end;
-                  cache.mshr_named := true;
-                  s.refusal := REFUSE_MISS;
-                  undefine s.count;
-                else
-                  s.refusal := REFUSE_BUSY;
-                  s.count   := BUSY_WAIT;
-                end;
-                if mode = TSO & !cache.order_block then
-                  cache.order_block := true;
-                  cache.order_line  := s.line;
-                end;
-              end;
-            end;
-          end;
-        end;
-      end;
-    end;
-
-    -- ------------------------------------------------------------------------
-    -- Insert into the store buffer, then pick one line write
-    -- ------------------------------------------------------------------------
-    if left_sq != STORE_COUNT then
-      store[left_sq].where := IN_SB;
-      store[left_sq].sb    := SB_READY;
-    end;
-
-    -- In TSO the oldest unsent entry goes first, so entries refused for order
-    -- are sent again in age order right behind the oldest refused one.
-    oldest := STORE_COUNT;
-    sent   := false;
-    for k : StoreId do
-      if !sent & store[k].used & store[k].where = IN_SB
-         & (store[k].sb = SB_READY | store[k].sb = SB_REFUSED) then
-        eligible := store[k].sb = SB_READY
-                    | (store[k].refusal = REFUSE_ORDER & oldest = STORE_COUNT)
-                    | (store[k].refusal != REFUSE_ORDER & store[k].woken);
-        -- An older entry for the same line must be acknowledged first, in
-        -- both modes. In TSO the L1D lifts its order block on the next ordered
-        -- write of the refused line, which must then be the refused entry.
-        for j : StoreId do
-          if j < k & store[j].used & store[j].where = IN_SB
-             & store[j].line = store[k].line & store[j].sb != SB_HOLD then
-            eligible := false;
-          end;
-        end;
-        if eligible & (mode = RVWMO | oldest = STORE_COUNT) then
-          store[k].sb    := SB_SENT;
-          store[k].count := 2;
-          undefine store[k].refusal;
-          undefine store[k].woken;
-          sent := true;
-        end;
-        if oldest = STORE_COUNT then
-          oldest := k;
-        end;
-      end;
-    end;
+    StoreBufferCycle(old_store, left_sq, fill);
 
     -- ------------------------------------------------------------------------
     -- Commit
@@ -847,6 +908,8 @@ startstate "LR spin against a remote store"
   undefine replay;
   replay.phase := REPLAY_IDLE;
   undefine cache;
+  undefine run;
+  undefine run_load;
   ResetLock();
 end;
 
@@ -966,6 +1029,633 @@ begin
 end;
 
 -- ============================================================================
+-- Pipelined replay of a run of loads
+-- ============================================================================
+
+-- Coherent value of a line for the loads, which are all younger than the store
+function ViewOf(l : Line) : Value;
+begin
+  for k : StoreId do
+    if store[k].used & store[k].line = l & !store[k].performed then
+      return store[k].value;
+    end;
+  end;
+  return cache.memory[l];
+end;
+
+function NeedOf(x : RunLoad) : boolean;
+begin
+  switch run.filter
+  case FILTER_ALL:
+    return true;
+  case FILTER_NO_REORDER:
+    return x.reordered | x.replayed;
+  case FILTER_SNOOP:
+    return (x.reordered | x.replayed) & x.snoop;
+  case FILTER_MISS:
+    return (x.reordered | x.replayed) & x.filled;
+  end;
+  return true;
+end;
+
+-- The value was current at some version since the request
+function ReadOk(j : LoadId; v : Value) : boolean;
+begin
+  return exists t : Version do
+    t >= run_load[j].since & t <= run.version
+    & run.history[t][run_load[j].line] = v end;
+end;
+
+-- The committed values fit one order of the remote writes, in program order
+-- and after the barrier
+function OrderOk() : boolean;
+var t     : Version;
+    found : boolean;
+begin
+  t := 0;
+  if run.barrier then
+    t := run.store_version;
+  end;
+  for j : LoadId do
+    found := false;
+    for v : Version do
+      if !found & v >= t & v <= run.version
+         & run.history[v][run_load[j].line] = run_load[j].value then
+        found := true;
+        t     := v;
+      end;
+    end;
+    if !found then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+procedure DropRead(j : LoadId);
+begin
+  alias x : run_load[j] do
+    x.read := READ_NONE;
+    undefine x.count;
+    undefine x.hit;
+    undefine x.data;
+    undefine x.read_ok;
+    undefine x.sb_hit;
+    undefine x.sb_held;
+    undefine x.sb_value;
+    undefine x.since;
+  end;
+end;
+
+procedure ClearLoad(j : LoadId);
+var l : Line;
+begin
+  l := run_load[j].line;
+  undefine run_load[j];
+  run_load[j].line  := l;
+  run_load[j].phase := RUN_WAIT;
+end;
+
+procedure CheckLoad(j : LoadId; v : Value; ok : boolean);
+var l : Line;
+begin
+  if !ok then
+    if run.variant = VARIANT_PLAN then
+      error "a load passes the check with a stale value";
+    end;
+    run.broken := true;
+  end;
+  l := run_load[j].line;
+  undefine run_load[j];
+  run_load[j].line  := l;
+  run_load[j].phase := RUN_CHECKED;
+  run_load[j].value := v;
+end;
+
+procedure MarkReplayed(j : LoadId);
+begin
+  for k : LoadId do
+    if k > j & run_load[k].phase = RUN_EXECUTED & run.filter != FILTER_ALL then
+      run_load[k].replayed := true;
+    end;
+  end;
+end;
+
+-- Every younger load loses its read, and the pointer goes back to j
+procedure Rewind(j : LoadId);
+begin
+  run.pointer        := j;
+  run_load[j].forced := true;
+  for k : LoadId do
+    if k > j & run_load[k].phase = RUN_EXECUTED then
+      DropRead(k);
+      run_load[k].forced := false;
+    end;
+  end;
+end;
+
+procedure RemoveFrom(j : LoadId);
+begin
+  for k : LoadId do
+    if k >= j then
+      ClearLoad(k);
+    end;
+  end;
+  if run.pointer > j then
+    run.pointer := j;
+  end;
+  if run.squash_out & j = run.squashed + 1 then
+    run.squash_out := false;
+    undefine run.squash_sent;
+    undefine run.squashed;
+  end;
+end;
+
+function StoresLeftSq() : boolean;
+begin
+  return forall k : StoreId do !store[k].used | store[k].where != IN_SQ end;
+end;
+
+function RunDone() : boolean;
+begin
+  return (forall j : LoadId do run_load[j].phase = RUN_CHECKED end)
+         & (forall k : StoreId do !store[k].used | store[k].where = RETIRED end)
+         & (!run.barrier | run.barrier_done)
+         & !run.squash_out;
+end;
+
+function CheckedOdd() : boolean;
+var odd : boolean;
+begin
+  odd := false;
+  for j : LoadId do
+    if run_load[j].phase = RUN_CHECKED then
+      odd := !odd;
+    end;
+  end;
+  return odd;
+end;
+
+procedure StartRun();
+begin
+  for j : LoadId do
+    ClearLoad(j);
+  end;
+  for k : StoreId do
+    if store[k].used then
+      store[k].resolved  := true;
+      store[k].data      := true;
+      store[k].committed := false;
+      store[k].where     := IN_SQ;
+      store[k].performed := false;
+      undefine store[k].sb;
+      undefine store[k].refusal;
+      undefine store[k].count;
+      undefine store[k].woken;
+    end;
+  end;
+  a_initial := true;
+  b_initial := true;
+  ResetCache();
+  cache.remote_left := 0;
+
+  run.barrier_done := false;
+  undefine run.store_version;
+  run.pointer      := 0;
+  run.squash_out   := false;
+  undefine run.squash_sent;
+  undefine run.squashed;
+  run.version      := 0;
+  undefine run.history;
+  for l : Line do
+    run.history[0][l] := ViewOf(l);
+  end;
+  run.writes_left  := RUN_WRITES;
+  if run.flushing then
+    run.flushes_left := RUN_FLUSHES;
+  else
+    run.flushes_left := 0;
+  end;
+  run.broken       := false;
+end;
+
+ruleset variant : Variant; filter : Filter; extra : Extra;
+        with_store : boolean; first : Line; second : Line; third : Line do
+  startstate "pipelined replay of three loads"
+    scenario := RUN;
+    mode     := RVWMO;
+    undefine replay_all;
+    undefine predicted;
+    undefine lock;
+    undefine load;
+    load.phase := LOAD_IDLE;
+    undefine replay;
+    replay.phase := REPLAY_IDLE;
+
+    for k : StoreId do
+      undefine store[k];
+      store[k].used := false;
+    end;
+    if with_store then
+      SetStore(0, LINE_A, 2, false);
+    end;
+
+    -- Combinations left out repeat another start state. The store runs under
+    -- the default filter and replay-all, the barrier under the default
+    -- filter, flushes under replay-all without the store, and the earlier
+    -- rules only where they show their fault.
+    undefine run;
+    run.filter := filter;
+    if with_store & (filter = FILTER_MISS | filter = FILTER_NO_REORDER) then
+      run.filter := FILTER_SNOOP;
+    end;
+    run.barrier  := extra = EXTRA_BARRIER & with_store
+                    & (run.filter = FILTER_SNOOP
+                       | variant = VARIANT_PASS_BARRIER);
+    run.flushing := extra = EXTRA_FLUSH & !with_store & filter = FILTER_ALL;
+    run.variant  := variant;
+    if !((variant = VARIANT_PASS_BARRIER & run.barrier
+          & run.filter = FILTER_ALL)
+         | (variant = VARIANT_NO_HOLD & extra = EXTRA_NONE & !with_store
+            & filter = FILTER_ALL)) then
+      run.variant := VARIANT_PLAN;
+    end;
+
+    -- without the store the two lines are interchangeable
+    run_load[0].line := first;
+    run_load[1].line := second;
+    run_load[2].line := third;
+    if !with_store & first = LINE_B then
+      for j : LoadId do
+        if run_load[j].line = LINE_A then
+          run_load[j].line := LINE_B;
+        else
+          run_load[j].line := LINE_A;
+        end;
+      end;
+    end;
+    StartRun();
+  end;
+end;
+
+ruleset exec : LoadChoice; remote : boolean; remote_line : Line;
+        fill : boolean; commit : boolean; flush : LoadChoice;
+        squash_flush : boolean do
+
+  rule "replay run cycle"
+    scenario = RUN
+    & (exec != LOAD_COUNT -> run_load[exec].phase = RUN_WAIT)
+    & (remote -> run.writes_left > 0)
+    & (!remote -> remote_line = LINE_A)
+    & (fill -> (cache.mshr_valid & cache.mshr_named))
+    & (commit -> (store[0].used & store[0].resolved & !store[0].committed))
+    & (flush != LOAD_COUNT -> (run.flushes_left > 0
+                               & run_load[flush].phase != RUN_CHECKED))
+    & (squash_flush -> (run.squash_out & run.squash_sent))
+    & !RunDone()
+  ==>
+  var
+    old_store  : StoreArray;
+    old_load   : array[LoadId] of RunLoad;
+    old_run    : Run;
+    old_cache  : Cache;
+    left_sq    : StoreChoice;
+    invalidate : array[Line] of boolean;
+    brought    : boolean;
+    head       : LoadChoice;
+    need       : boolean;
+    moved      : boolean;
+    value      : Value;
+    miss       : boolean;
+    found      : StoreChoice;
+    target     : LoadChoice;
+  begin
+    old_store := store;
+    old_load  := run_load;
+    old_run   := run;
+    old_cache := cache;
+
+    left_sq := STORE_COUNT;
+    if old_store[0].used & old_store[0].where = IN_SQ
+       & old_store[0].committed then
+      left_sq := 0;
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- Early execution and the events of this cycle
+    -- ------------------------------------------------------------------------
+
+    -- An early load takes its value in one step, and a line it brings in
+    -- counts as a fill. The store has resolved, so it forwards.
+    brought := false;
+    if exec != LOAD_COUNT then
+      alias x : run_load[exec] do
+        x.phase    := RUN_EXECUTED;
+        x.value    := ViewOf(x.line);
+        x.value_ok := true;
+        x.forced   := false;
+        DropRead(exec);
+
+        -- only the flags that the filter reads are kept
+        if run.filter != FILTER_ALL then
+          x.reordered  := (exists j : LoadId do
+                             j < exec & old_load[j].phase = RUN_WAIT end)
+                          | (run.barrier & !old_run.barrier_done);
+          x.replayed   := false;
+        end;
+        if run.filter = FILTER_SNOOP then
+          x.snoop := false;
+        end;
+        if run.filter = FILTER_MISS then
+          x.filled := false;
+        end;
+        if !old_cache.present[x.line] then
+          cache.present[x.line] := true;
+          brought := true;
+        end;
+      end;
+    end;
+
+    -- remote write, reported as an invalidation in the cycle it takes effect
+    for l : Line do
+      invalidate[l] := false;
+    end;
+    if remote then
+      run.writes_left := run.writes_left - 1;
+      if cache.memory[remote_line] = 1 then
+        cache.memory[remote_line] := 0;
+      else
+        cache.memory[remote_line] := 1;
+      end;
+      if cache.present[remote_line] then
+        cache.present[remote_line] := false;
+        invalidate[remote_line]    := true;
+      end;
+      run.version := run.version + 1;
+      for l : Line do
+        run.history[run.version][l] := ViewOf(l);
+      end;
+    end;
+
+    if fill then
+      cache.present[cache.mshr_line] := true;
+      cache.mshr_valid := false;
+      undefine cache.mshr_line;
+      undefine cache.mshr_named;
+    end;
+
+    -- stamps are taken before this cycle's events, so these count
+    for j : LoadId do
+      if run_load[j].phase = RUN_EXECUTED then
+        if run.filter = FILTER_SNOOP & invalidate[run_load[j].line] then
+          run_load[j].snoop := true;
+        end;
+        if run.filter = FILTER_MISS & (fill | brought) then
+          run_load[j].filled := true;
+        end;
+      end;
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- Replay read responses, two cycles after the request
+    -- ------------------------------------------------------------------------
+    for j : LoadId do
+      alias x : run_load[j] do
+        if old_load[j].phase = RUN_EXECUTED & old_load[j].read = READ_SENT then
+          if old_load[j].count = 2 then
+            x.count := 1;
+          elsif old_load[j].hit
+                | (old_load[j].sb_hit & !old_load[j].sb_held) then
+            -- held bytes of an acknowledged entry count only with a hit
+            if old_load[j].sb_hit then
+              x.data := old_load[j].sb_value;
+            end;
+            x.read    := READ_DATA;
+            x.read_ok := ReadOk(j, x.data);
+            undefine x.count;
+            undefine x.hit;
+            undefine x.sb_hit;
+            undefine x.sb_held;
+            undefine x.sb_value;
+            undefine x.since;
+          else
+            miss := !cache.present[x.line]
+                    & (!cache.mshr_valid | cache.mshr_line = x.line);
+            DropRead(j);
+            if miss then
+              if !cache.mshr_valid then
+                cache.mshr_valid := true;
+                cache.mshr_line  := x.line;
+              end;
+              cache.mshr_named := true;
+              x.read := READ_MISS;
+            else
+              x.read  := READ_RETRY;
+              x.count := RETRY_WAIT;
+            end;
+          end;
+        elsif old_load[j].phase = RUN_EXECUTED
+              & old_load[j].read = READ_RETRY & old_load[j].count > 0 then
+          if fill then
+            x.count := 0;
+          else
+            x.count := old_load[j].count - 1;
+          end;
+        end;
+      end;
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- In-order check, one load per cycle
+    -- ------------------------------------------------------------------------
+    head := LOAD_COUNT;
+    for j : LoadId do
+      if head = LOAD_COUNT & old_load[j].phase != RUN_CHECKED then
+        head := j;
+      end;
+    end;
+
+    moved := false;
+    if head != LOAD_COUNT & old_load[head].phase = RUN_EXECUTED
+       & head < old_run.pointer
+       & (!old_run.squash_out | old_run.variant = VARIANT_NO_HOLD) then
+      alias x : run_load[head] do
+        need := old_load[head].forced | NeedOf(old_load[head]);
+
+        switch x.read
+        case READ_NONE:
+          if !need then
+            CheckLoad(head, x.value, x.value_ok);
+          else
+            cover "a load found at compare to need a read is read again" true;
+            Rewind(head);
+            moved := true;
+          end;
+
+        case READ_SENT:
+          if !need then
+            CheckLoad(head, x.value, x.value_ok);
+          end;
+
+        case READ_DATA:
+          if !need then
+            CheckLoad(head, x.value, x.value_ok);
+          else
+            value := x.data;
+            if value != x.value then
+              if old_run.squash_out then
+                if run.variant = VARIANT_PLAN then
+                  error "a second squash while one is outstanding";
+                end;
+                run.broken := true;
+              end;
+              cover "a mismatch squashes with a younger load in the queue"
+                head + 1 < LOAD_COUNT;
+              for k : LoadId do
+                if k > head & run_load[k].phase = RUN_EXECUTED then
+                  DropRead(k);
+                  run_load[k].forced := false;
+                end;
+              end;
+              CheckLoad(head, value, x.read_ok);
+              run.pointer := head + 1;
+              moved := true;
+              if head + 1 < LOAD_COUNT then
+                run.squash_out  := true;
+                run.squash_sent := false;
+                run.squashed    := head;
+              end;
+            else
+              CheckLoad(head, value, x.read_ok);
+            end;
+          end;
+
+        case READ_MISS, READ_RETRY:
+          if !need then
+            DropRead(head);
+            CheckLoad(head, x.value, x.value_ok);
+          else
+            cover "a miss in a run sends younger reads again"
+              exists k : LoadId do k > head & old_load[k].phase = RUN_EXECUTED
+                & old_load[k].read != READ_NONE end;
+            Rewind(head);
+            moved := true;
+          end;
+        end;
+      end;
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- Replay pointer, one load and one read per cycle
+    -- ------------------------------------------------------------------------
+    target := LOAD_COUNT;
+    if !moved & old_run.pointer != LOAD_COUNT
+          & (!old_run.squash_out | old_run.variant = VARIANT_NO_HOLD) then
+      alias x : old_load[old_run.pointer] do
+        if x.phase = RUN_EXECUTED
+           & (forall j : LoadId do
+                j >= old_run.pointer | old_load[j].phase != RUN_WAIT end)
+           & (!run.barrier | old_run.barrier_done
+              | run.variant = VARIANT_PASS_BARRIER)
+           & StoresLeftSq()
+           & (x.read = READ_MISS ->
+                !(old_cache.mshr_valid & old_cache.mshr_line = x.line))
+           & (x.read = READ_RETRY -> x.count = 0) then
+          target := old_run.pointer;
+          run.pointer := old_run.pointer + 1;
+        end;
+      end;
+    end;
+
+    if target != LOAD_COUNT then
+      alias x : run_load[target] do
+        if old_load[target].forced | NeedOf(old_load[target]) then
+          -- store buffer bytes are sampled in the request cycle, and a read
+          -- requested in an invalidation cycle misses
+          DropRead(target);
+          found := STORE_COUNT;
+          for k : StoreId do
+            if old_store[k].used & old_store[k].where = IN_SB
+               & old_store[k].line = x.line then
+              found := k;
+            end;
+          end;
+          x.sb_hit := found != STORE_COUNT;
+          if x.sb_hit then
+            x.sb_value := old_store[found].value;
+            x.sb_held  := old_store[found].sb = SB_HOLD;
+          end;
+          x.hit := old_cache.present[x.line] & !invalidate[x.line];
+          if x.hit then
+            x.data := old_cache.memory[x.line];
+          end;
+          x.read  := READ_SENT;
+          x.count := 2;
+          x.since := old_run.version;
+          cover "replay reads of two loads in flight"
+            exists k : LoadId do k != target & old_load[k].phase = RUN_EXECUTED
+              & old_load[k].read = READ_SENT end;
+
+          -- the replay epoch counts the request for every younger executed load
+          MarkReplayed(target);
+        end;
+      end;
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- Store buffer and barrier
+    -- ------------------------------------------------------------------------
+    StoreBufferCycle(old_store, left_sq, fill);
+    if commit then
+      store[0].committed := true;
+    end;
+
+    -- the barrier orders the loads after the store performs
+    if run.barrier & store[0].performed & !old_store[0].performed then
+      run.store_version := run.version;
+    end;
+    if run.barrier & !old_run.barrier_done
+       & store[0].where = RETIRED & old_store[0].where = RETIRED then
+      run.barrier_done := true;
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- Squash and flush
+    -- ------------------------------------------------------------------------
+    if old_run.squash_out & !old_run.squash_sent then
+      run.squash_sent := true;
+    end;
+    if squash_flush then
+      cover "the squash flush arrives" true;
+      RemoveFrom(old_run.squashed + 1);
+    end;
+    if flush != LOAD_COUNT then
+      cover "a flush drops a read in flight"
+        exists k : LoadId do k >= flush & old_load[k].phase = RUN_EXECUTED
+          & old_load[k].read = READ_SENT end;
+      run.flushes_left := run.flushes_left - 1;
+      RemoveFrom(flush);
+    end;
+  end;
+end;
+
+-- An earlier rule that breaks shows one state with the broken flag set
+-- before the restart.
+rule "replay run finishes and restarts"
+  scenario = RUN & RunDone()
+==>
+begin
+  if !run.broken & !OrderOk() then
+    if run.variant = VARIANT_PLAN then
+      error "committed loads break load order";
+    end;
+    run.broken := true;
+  else
+    StartRun();
+  end;
+end;
+
+-- ============================================================================
 -- Properties
 -- ============================================================================
 
@@ -988,7 +1678,8 @@ liveness "a parked load issues again"
   load.phase != LOAD_PARKED;
 
 liveness "the store buffer drains"
-  forall k : StoreId do !store[k].used | store[k].where != IN_SB end;
+  scenario != RUN
+  -> forall k : StoreId do !store[k].used | store[k].where != IN_SB end;
 
 cover "store refused for order"
   exists k : StoreId do store[k].used & store[k].where = IN_SB
@@ -1012,3 +1703,17 @@ cover "load parked on retry"
 
 cover "remote store deferred by a lock"
   scenario = LR_SPIN & lock.deferred;
+
+-- The run finishes when the in-order check keeps passing loads. Checking
+-- the parity of the count in two halves keeps every path short.
+liveness "the in-order check reaches an odd count"
+  scenario = RUN -> CheckedOdd();
+
+liveness "the in-order check reaches an even count"
+  scenario = RUN -> !CheckedOdd();
+
+cover "passing an unfinished barrier breaks load order"
+  scenario = RUN & run.variant = VARIANT_PASS_BARRIER & run.broken;
+
+cover "a mismatch without the hold squashes twice"
+  scenario = RUN & run.variant = VARIANT_NO_HOLD & run.broken;
