@@ -1179,5 +1179,8 @@ module nb_lsu #(
     assign cnt_inc[`NB_CNT_STALL_TLB_MISS*`NB_CNT_INC_W +: `NB_CNT_INC_W] = {2'b00, cnt_tlb_miss};
     assign cnt_inc[`NB_CNT_PRED_CONFLICT*`NB_CNT_INC_W +: `NB_CNT_INC_W]  = {2'b00, cnt_conflict};
     assign cnt_inc[`NB_CNT_SQUASH_OTHER*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_squash_other};
+    assign cnt_inc[`NB_CNT_REPLAY_UNRES*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
+    assign cnt_inc[`NB_CNT_REPLAY_EPOCH*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
+    assign cnt_inc[`NB_CNT_CHECK_SAVED*`NB_CNT_INC_W +: `NB_CNT_INC_W]    = {`NB_CNT_INC_W{1'b0}};
 
 endmodule

@@ -29,6 +29,9 @@
 `define NB_CNT_INC_W       3
 `define NB_WAKE_W          3
 `define NB_FILTER_W        2
+`define NB_SEQ_W           16
+`define NB_GRAN_W          45
+`define NB_GRAN_IDX_W      8
 
 // ----------------------------------------------------------------------------
 // Op classes
@@ -132,6 +135,9 @@
 `define NB_FILTER_NO_REORD 2'd2
 `define NB_FILTER_ALL      2'd3
 
+// FILTER register bit that enables the address check of the unresolved flag
+`define NB_FILTER_ACHK_BIT 2
+
 // ----------------------------------------------------------------------------
 // Event counters, one increment field each
 // ----------------------------------------------------------------------------
@@ -152,7 +158,10 @@
 `define NB_CNT_STALL_TLB_MISS  14
 `define NB_CNT_PRED_CONFLICT   15
 `define NB_CNT_SQUASH_OTHER    16
-`define NB_NUM_CNT             17
+`define NB_CNT_REPLAY_UNRES    17
+`define NB_CNT_REPLAY_EPOCH    18
+`define NB_CNT_CHECK_SAVED     19
+`define NB_NUM_CNT             20
 
 // ----------------------------------------------------------------------------
 // Snoop bucket of a line, from page-offset bits so the VA gives it at L1
