@@ -19,6 +19,12 @@ const
   LOAD_COUNT    : 3;
   RUN_WRITES    : 2;
   RUN_FLUSHES   : 1;
+  SQ_ENTRIES    : 3;
+  CHUNK_MAX     : 7;
+  LINE_CHUNKS   : 4;
+  SLOT_COUNT    : 3;
+  SEQ_COUNT     : 8;
+  OPTION_MAX    : 4;
 
 -- ============================================================================
 -- Types
@@ -41,7 +47,7 @@ type
   Search      : enum { SEARCH_NONE, SEARCH_FORWARD, SEARCH_WAIT };
   ParkCause   : enum { PARK_MISS, PARK_RETRY, PARK_TLB, PARK_STORE, PARK_PRED };
   ReplayPhase : enum { REPLAY_IDLE, REPLAY_SENT, REPLAY_WAIT_FILL };
-  Scenario    : enum { PIPE, LR_SPIN, RUN };
+  Scenario    : enum { PIPE, LR_SPIN, RUN, ACHK };
   Second      : enum { NO_SECOND, SECOND_A, SECOND_B, SECOND_A_PARTIAL };
   LockPhase   : enum { LOCK_IDLE, LOCK_READ, LOCK_HELD, LOCK_UNLOCK, LOCK_SC,
                        LOCK_DONE };
@@ -159,6 +165,65 @@ type
     broken          : boolean;
   end;
 
+  -- Address check: 4-byte chunks, 8-byte granules, 16-byte lines
+  Chunk       : 0..CHUNK_MAX;
+  Slot        : 0..SLOT_COUNT-1;
+  SeqNumber   : 0..SEQ_COUNT-1;
+  SeqStart    : 0..3;
+  EntryId     : 0..SQ_ENTRIES-1;
+  EntryChoice : 0..SQ_ENTRIES;
+  Distance    : 0..SQ_ENTRIES;
+  Half        : 0..1;
+  Option      : 0..OPTION_MAX;
+  Shape       : enum { SHAPE_CROSS, SHAPE_SPLIT, SHAPE_NEXT, SHAPE_FAR };
+  CheckRule   : enum { CHECK_PLAN, CHECK_FENCE_UNNUMBERED, CHECK_YOUNGER_HALF,
+                       CHECK_FIRST_PASS, CHECK_NO_WRAP_MARK, CHECK_COUNT_PASSES,
+                       CHECK_EARLY };
+  AddrPhase   : enum { ADDR_NONE, ADDR_HALF, ADDR_DONE };
+  DrainPhase  : enum { DRAIN_NONE, DRAIN_HALF, DRAIN_LEFT };
+  CheckPhase  : enum { CL_IDLE, CL_L1, CL_L2, CL_L2_HIGH, CL_L3, CL_PARKED,
+                       CL_EXECUTED, CL_PASSED, CL_COMMITTED };
+
+  SqEntry : record
+    fence     : boolean;
+    first     : Chunk;
+    last      : Chunk;
+    addr      : AddrPhase;
+    committed : boolean;
+    drain     : DrainPhase;
+  end;
+
+  SqArray : array[EntryId] of SqEntry;
+
+  Granule : record
+    valid  : boolean;
+    number : SeqNumber;
+  end;
+
+  CheckedLoad : record
+    phase           : CheckPhase;
+    value           : array[Half] of Value;
+    half_unresolved : array[Half] of boolean;
+    half_distance   : array[Half] of Distance;
+    wait_entry      : EntryChoice;
+    unresolved      : boolean;
+    distance        : Distance;
+    wrap_seen       : boolean;
+    wrapped         : boolean;
+  end;
+
+  AddressCheck : record
+    form      : CheckRule;
+    shape     : Shape;
+    enabled   : boolean;
+    seq_start : SeqNumber;
+    seq       : SeqNumber;
+    table     : array[Slot] of Granule;
+    expect    : array[EntryId] of SeqNumber;
+    memory    : array[Chunk] of Value;
+    broken    : boolean;
+  end;
+
   Cache : record
     memory      : array[Line] of Value;
     present     : array[Line] of boolean;
@@ -191,6 +256,9 @@ var
   lock       : Lock;
   run        : Run;
   run_load   : array[LoadId] of RunLoad;
+  achk       : AddressCheck;
+  sq         : SqArray;
+  check_load : CheckedLoad;
 
 -- ============================================================================
 -- Helpers
@@ -502,6 +570,9 @@ ruleset m : Mode; first : Line; second : Second; all : boolean; pred : boolean;
     replay.phase := REPLAY_IDLE;
     undefine run;
     undefine run_load;
+    undefine achk;
+    undefine sq;
+    undefine check_load;
 
     a_initial  := a_present;
     b_initial  := b_present;
@@ -910,6 +981,9 @@ startstate "LR spin against a remote store"
   undefine cache;
   undefine run;
   undefine run_load;
+  undefine achk;
+  undefine sq;
+  undefine check_load;
   ResetLock();
 end;
 
@@ -1244,6 +1318,9 @@ ruleset variant : Variant; filter : Filter; extra : Extra;
   startstate "pipelined replay of three loads"
     scenario := RUN;
     mode     := RVWMO;
+    undefine achk;
+    undefine sq;
+    undefine check_load;
     undefine replay_all;
     undefine predicted;
     undefine lock;
@@ -1656,6 +1733,660 @@ begin
 end;
 
 -- ============================================================================
+-- Address check of the unresolved flag
+-- ============================================================================
+
+-- Chunks are four bytes, granules two chunks and lines four chunks. Store k
+-- writes the value k+1, and memory starts at zero.
+
+function LineEnd(c : Chunk) : Chunk;
+begin
+  return (c / LINE_CHUNKS) * LINE_CHUNKS + LINE_CHUNKS - 1;
+end;
+
+function Crosses(first : Chunk; last : Chunk) : boolean;
+begin
+  return first / LINE_CHUNKS != last / LINE_CHUNKS;
+end;
+
+-- The table hash folds the granule number into three slots, so granules 0
+-- and 3 alias.
+function SlotOf(c : Chunk) : Slot;
+begin
+  return (c / 2) % SLOT_COUNT;
+end;
+
+function LoadFirst() : Chunk;
+begin
+  switch achk.shape
+  case SHAPE_CROSS: return 1;
+  case SHAPE_SPLIT: return 3;
+  case SHAPE_NEXT:  return 4;
+  case SHAPE_FAR:   return 7;
+  end;
+  return 0;
+end;
+
+function LoadLast() : Chunk;
+begin
+  switch achk.shape
+  case SHAPE_CROSS: return 2;
+  case SHAPE_SPLIT: return 4;
+  case SHAPE_NEXT:  return 4;
+  case SHAPE_FAR:   return 7;
+  end;
+  return 0;
+end;
+
+-- Option 0 is a FENCE.TSO. The others place a store against the load. The
+-- far load serves one earlier rule only.
+procedure SetEntry(k : EntryId; option : Option);
+var first : Chunk;
+    last  : Chunk;
+begin
+  first := 0;
+  last  := 0;
+  switch achk.shape
+  case SHAPE_CROSS:
+    switch option
+    case 1: first := 1; last := 2;
+    case 2: first := 2; last := 2;
+    case 3: first := 7; last := 7;
+    case 4: first := 4; last := 4;
+    else
+    end;
+  case SHAPE_SPLIT:
+    switch option
+    case 1: first := 3; last := 3;
+    case 2: first := 4; last := 4;
+    case 3: first := 3; last := 4;
+    case 4: first := 7; last := 7;
+    else
+    end;
+  case SHAPE_NEXT:
+    switch option
+    case 1: first := 4; last := 4;
+    case 2: first := 3; last := 4;
+    case 3: first := 5; last := 5;
+    case 4: first := 1; last := 2;
+    else
+    end;
+  case SHAPE_FAR:
+    switch option
+    case 1: first := 7; last := 7;
+    case 2: first := 3; last := 4;
+    else
+    end;
+  end;
+
+  undefine sq[k];
+  sq[k].fence := option = 0;
+  if option != 0 then
+    sq[k].first := first;
+    sq[k].last  := last;
+  end;
+end;
+
+function ExpectedChunk(c : Chunk) : Value;
+var v : Value;
+begin
+  v := 0;
+  for k : EntryId do
+    if !sq[k].fence & sq[k].first <= c & sq[k].last >= c then
+      v := k + 1;
+    end;
+  end;
+  return v;
+end;
+
+function AllLeft(s : SqArray) : boolean;
+begin
+  return forall k : EntryId do s[k].drain = DRAIN_LEFT end;
+end;
+
+function FencesDone(s : SqArray) : boolean;
+begin
+  return forall k : EntryId do !s[k].fence | s[k].committed end;
+end;
+
+-- The ROB may hold back the commit of an SQ entry. A checked load commits
+-- at once, because its timing changes nothing else.
+function CommitReady() : boolean;
+begin
+  for k : EntryId do
+    if !sq[k].committed then
+      return sq[k].fence | sq[k].addr = ADDR_DONE;
+    end;
+  end;
+  return false;
+end;
+
+function CheckRunDone() : boolean;
+begin
+  return check_load.phase = CL_COMMITTED & AllLeft(sq);
+end;
+
+-- A granule of the load holds a number from its bound up to the load
+function TableHit(seq : SeqNumber; table : array[Slot] of Granule;
+                  distance : Distance) : boolean;
+var gap : 0..SEQ_COUNT-1;
+begin
+  for c : Chunk do
+    if c >= LoadFirst() & c <= LoadLast() & table[SlotOf(c)].valid then
+      gap := (seq + SEQ_COUNT - table[SlotOf(c)].number) % SEQ_COUNT;
+      if gap >= 1 & gap <= distance then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- Store queue search of one line of the load, in L2
+procedure SearchHalf(h : Half; low : Chunk; high : Chunk; old : SqArray;
+                     old_memory : array[Chunk] of Value; old_seq : SeqNumber;
+                     resolve : EntryChoice);
+var found    : EntryChoice;
+    oldest   : EntryChoice;
+    head     : EntryChoice;
+    resolved : boolean;
+    seen     : Chunk;
+    covers   : boolean;
+    distance : Distance;
+    bound    : EntryId;
+begin
+  found  := SQ_ENTRIES;
+  oldest := SQ_ENTRIES;
+  head   := SQ_ENTRIES;
+  for k : EntryId do
+    if old[k].drain != DRAIN_LEFT then
+      if head = SQ_ENTRIES then
+        head := k;
+      end;
+      if !old[k].fence then
+        -- the same-cycle S2 compare counts a store only on its last pass
+        seen     := old[k].last;
+        resolved := old[k].addr != ADDR_NONE
+                    | (resolve = k & !Crosses(old[k].first, old[k].last));
+        if achk.form = CHECK_FIRST_PASS & resolve = k
+           & Crosses(old[k].first, old[k].last) then
+          resolved := true;
+          seen     := LineEnd(old[k].first);
+        end;
+        if !resolved then
+          if oldest = SQ_ENTRIES then
+            oldest := k;
+          end;
+        elsif old[k].first <= high & seen >= low then
+          found := k;
+        end;
+      end;
+    end;
+  end;
+  if resolve != SQ_ENTRIES & Crosses(old[resolve].first, old[resolve].last) then
+    cover "a load searches while a split store is in S2" true;
+  end;
+
+  covers := false;
+  if found != SQ_ENTRIES then
+    covers := old[found].first <= low & old[found].last >= high
+              & !Crosses(old[found].first, old[found].last);
+    if !covers then
+      check_load.wait_entry := found;
+    end;
+  end;
+  for c : Chunk do
+    if c >= low & c <= high then
+      if covers then
+        check_load.value[c - LoadFirst()] := found + 1;
+      else
+        check_load.value[c - LoadFirst()] := old_memory[c];
+      end;
+    end;
+  end;
+
+  -- bound: the later of the store after the forwarding store and the
+  -- oldest older unresolved store
+  check_load.half_unresolved[h] := oldest != SQ_ENTRIES;
+  distance := 0;
+  if oldest != SQ_ENTRIES then
+    distance := SQ_ENTRIES - oldest;
+    if covers & SQ_ENTRIES - found - 1 < distance then
+      distance := SQ_ENTRIES - found - 1;
+    end;
+  end;
+  check_load.half_distance[h] := distance;
+
+  if achk.enabled & distance > 0 then
+    bound := SQ_ENTRIES - distance;
+    achk.expect[bound] := (old_seq + bound - head) % SEQ_COUNT;
+  end;
+end;
+
+procedure Stale();
+begin
+  if achk.form = CHECK_PLAN | achk.form = CHECK_FENCE_UNNUMBERED then
+    error "a load commits a stale value";
+  end;
+  achk.broken := true;
+end;
+
+procedure Misnumbered();
+begin
+  if achk.form != CHECK_FENCE_UNNUMBERED & achk.form != CHECK_COUNT_PASSES then
+    error "an SQ entry leaves with another number than its load computed";
+  end;
+  achk.broken := true;
+end;
+
+procedure StartCheckRun();
+begin
+  for k : EntryId do
+    sq[k].addr      := ADDR_NONE;
+    sq[k].committed := false;
+    sq[k].drain     := DRAIN_NONE;
+  end;
+  undefine check_load;
+  check_load.phase := CL_IDLE;
+  for c : Chunk do
+    achk.memory[c] := 0;
+  end;
+  undefine achk.expect;
+  undefine achk.table;
+  undefine achk.seq;
+  if achk.enabled then
+    achk.seq := achk.seq_start;
+    for s : Slot do
+      achk.table[s].valid := false;
+    end;
+  end;
+  achk.broken := false;
+end;
+
+-- Counter starts that put the wrap on no entry, or on the last, the middle or
+-- the first of the three
+function StartValue(start : SeqStart) : SeqNumber;
+begin
+  if start = 0 then
+    return 0;
+  end;
+  return SEQ_COUNT - 4 + start;
+end;
+
+procedure StartCheckScenario(form : CheckRule);
+begin
+  scenario := ACHK;
+  undefine mode;
+  undefine replay_all;
+  undefine predicted;
+  undefine a_initial;
+  undefine b_initial;
+  undefine lock;
+  for k : StoreId do
+    undefine store[k];
+    store[k].used := false;
+  end;
+  undefine load;
+  load.phase := LOAD_IDLE;
+  undefine replay;
+  replay.phase := REPLAY_IDLE;
+  undefine cache;
+  undefine run;
+  undefine run_load;
+  undefine achk;
+  achk.form := form;
+end;
+
+-- The plan runs every program of three SQ entries with at most one
+-- FENCE.TSO, with the check off and with the check on from each counter
+-- start. Programs with a second FENCE.TSO repeat another start state.
+ruleset shape : Shape; op0 : Option; op1 : Option; op2 : Option;
+        enabled : boolean; start : SeqStart do
+  startstate "address check of the unresolved flag"
+    StartCheckScenario(CHECK_PLAN);
+    achk.shape := shape;
+    if shape = SHAPE_FAR then
+      achk.shape := SHAPE_CROSS;
+    end;
+    achk.enabled := enabled;
+    if enabled then
+      achk.seq_start := StartValue(start);
+    end;
+    SetEntry(0, op0);
+    if op0 = 0 & op1 = 0 then
+      SetEntry(1, 1);
+    else
+      SetEntry(1, op1);
+    end;
+    if (op0 = 0 | op1 = 0) & op2 = 0 then
+      SetEntry(2, 1);
+    else
+      SetEntry(2, op2);
+    end;
+    StartCheckRun();
+  end;
+end;
+
+-- Each earlier rule runs on the program that shows its fault
+ruleset form : CheckRule; enabled : boolean; start : SeqStart do
+  startstate "address check under an earlier rule"
+    StartCheckScenario(form);
+    achk.enabled := true;
+    achk.seq_start := 0;
+    switch form
+    case CHECK_PLAN:
+      achk.form  := CHECK_FENCE_UNNUMBERED;
+      achk.shape := SHAPE_CROSS;
+      SetEntry(0, 0);
+      SetEntry(1, 1);
+      SetEntry(2, 1);
+    case CHECK_FENCE_UNNUMBERED:
+      achk.shape := SHAPE_CROSS;
+      achk.seq_start := StartValue(start);
+      SetEntry(0, 0);
+      SetEntry(1, 1);
+      SetEntry(2, 1);
+    case CHECK_YOUNGER_HALF:
+      achk.shape := SHAPE_SPLIT;
+      SetEntry(0, 1);
+      SetEntry(1, 2);
+      SetEntry(2, 0);
+    case CHECK_FIRST_PASS:
+      achk.shape := SHAPE_NEXT;
+      achk.enabled := enabled;
+      SetEntry(0, 4);
+      SetEntry(1, 0);
+      SetEntry(2, 2);
+    case CHECK_NO_WRAP_MARK:
+      achk.shape := SHAPE_NEXT;
+      achk.seq_start := StartValue(start);
+      SetEntry(0, 1);
+      SetEntry(1, 0);
+      SetEntry(2, 3);
+    case CHECK_COUNT_PASSES:
+      achk.shape := SHAPE_FAR;
+      achk.seq_start := StartValue(start);
+      SetEntry(0, 1);
+      SetEntry(1, 2);
+      SetEntry(2, 0);
+    case CHECK_EARLY:
+      achk.shape := SHAPE_CROSS;
+      SetEntry(0, 4);
+      SetEntry(1, 4);
+      SetEntry(2, 1);
+    end;
+    if !achk.enabled then
+      undefine achk.seq_start;
+    end;
+    StartCheckRun();
+  end;
+end;
+
+ruleset issue : boolean; resolve : EntryChoice; commit : boolean do
+  rule "address check cycle"
+    scenario = ACHK
+    & (issue -> check_load.phase = CL_IDLE)
+    & (resolve != SQ_ENTRIES -> (!sq[resolve].fence & sq[resolve].addr = ADDR_NONE))
+    & (commit -> CommitReady())
+    & !CheckRunDone()
+  ==>
+  var
+    old_sq     : SqArray;
+    old_load   : CheckedLoad;
+    old_memory : array[Chunk] of Value;
+    old_seq    : SeqNumber;
+    old_table  : array[Slot] of Granule;
+    head       : EntryChoice;
+    number     : SeqNumber;
+    low        : Chunk;
+    high       : Chunk;
+    leaves     : boolean;
+    advance    : boolean;
+    wrap       : boolean;
+    mark       : boolean;
+    hit        : boolean;
+  begin
+    old_sq     := sq;
+    old_load   := check_load;
+    old_memory := achk.memory;
+    if achk.enabled then
+      old_seq   := achk.seq;
+      old_table := achk.table;
+    end;
+    wrap := false;
+
+    -- ------------------------------------------------------------------------
+    -- Store address pipe, a split store passing S2 in two cycles
+    -- ------------------------------------------------------------------------
+    for k : EntryId do
+      if old_sq[k].addr = ADDR_HALF then
+        sq[k].addr := ADDR_DONE;
+      end;
+    end;
+    if resolve != SQ_ENTRIES then
+      if Crosses(sq[resolve].first, sq[resolve].last) then
+        sq[resolve].addr := ADDR_HALF;
+      else
+        sq[resolve].addr := ADDR_DONE;
+      end;
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- Drain of the SQ head, one pass per cycle
+    -- ------------------------------------------------------------------------
+    head := SQ_ENTRIES;
+    for k : EntryId do
+      if head = SQ_ENTRIES & old_sq[k].drain != DRAIN_LEFT then
+        head := k;
+      end;
+    end;
+    if head != SQ_ENTRIES then
+      if old_sq[head].committed then
+        if achk.enabled then
+          number := old_seq;
+        end;
+        leaves  := true;
+        advance := achk.form != CHECK_FENCE_UNNUMBERED | !old_sq[head].fence;
+        if !old_sq[head].fence then
+          low  := old_sq[head].first;
+          high := old_sq[head].last;
+          if Crosses(low, high) then
+            if old_sq[head].drain = DRAIN_NONE then
+              high    := LineEnd(low);
+              leaves  := false;
+              advance := achk.form = CHECK_COUNT_PASSES;
+              sq[head].drain := DRAIN_HALF;
+            else
+              low := LineEnd(low) + 1;
+            end;
+          end;
+          for c : Chunk do
+            if c >= low & c <= high then
+              achk.memory[c] := head + 1;
+              if achk.enabled then
+                achk.table[SlotOf(c)].valid  := true;
+                achk.table[SlotOf(c)].number := number;
+              end;
+            end;
+          end;
+        end;
+        if leaves then
+          sq[head].drain := DRAIN_LEFT;
+          if achk.enabled & !isundefined(achk.expect[head]) then
+            if achk.expect[head] != number then
+              Misnumbered();
+            end;
+            undefine achk.expect[head];
+          end;
+        end;
+        if achk.enabled & advance then
+          achk.seq := (old_seq + 1) % SEQ_COUNT;
+          wrap     := achk.seq = 0;
+        end;
+      end;
+    end;
+
+    -- a wrap clears the table, and the clear wins over this cycle's writes
+    if wrap then
+      cover "a counter wrap clears a written table"
+        exists s : Slot do achk.table[s].valid end;
+      for s : Slot do
+        achk.table[s].valid := false;
+        undefine achk.table[s].number;
+      end;
+    end;
+    mark := wrap & achk.form != CHECK_NO_WRAP_MARK;
+
+    -- ------------------------------------------------------------------------
+    -- Load pipe, one pass per line in consecutive cycles
+    -- ------------------------------------------------------------------------
+    switch old_load.phase
+
+    case CL_IDLE:
+      if issue then
+        check_load.phase     := CL_L1;
+        check_load.wrap_seen := false;
+      end;
+
+    case CL_L1:
+      check_load.phase := CL_L2;
+      check_load.wrap_seen := old_load.wrap_seen | mark;
+
+    case CL_L2:
+      high := LoadLast();
+      if Crosses(LoadFirst(), LoadLast()) then
+        high := LineEnd(LoadFirst());
+        check_load.phase := CL_L2_HIGH;
+      else
+        check_load.phase := CL_L3;
+      end;
+      SearchHalf(0, LoadFirst(), high, old_sq, old_memory, old_seq, resolve);
+      check_load.wrap_seen := old_load.wrap_seen | mark;
+
+    case CL_L2_HIGH:
+      SearchHalf(1, LineEnd(LoadFirst()) + 1, LoadLast(), old_sq, old_memory,
+                 old_seq, resolve);
+      check_load.phase := CL_L3;
+      check_load.wrap_seen := old_load.wrap_seen | mark;
+
+    case CL_L3:
+      if !isundefined(old_load.wait_entry) then
+        check_load.phase := CL_PARKED;
+        undefine check_load.value;
+      else
+        check_load.phase := CL_EXECUTED;
+        if Crosses(LoadFirst(), LoadLast()) then
+          if achk.form = CHECK_YOUNGER_HALF then
+            check_load.unresolved := old_load.half_unresolved[1];
+            check_load.distance   := old_load.half_distance[1];
+          else
+            -- the older bound and the OR of the flags
+            check_load.unresolved := old_load.half_unresolved[0] | old_load.half_unresolved[1];
+            check_load.distance   := old_load.half_distance[0];
+            if old_load.half_distance[1] > old_load.half_distance[0] then
+              check_load.distance := old_load.half_distance[1];
+            end;
+            cover "a split load keeps the bound of its first half"
+              old_load.half_distance[0] > old_load.half_distance[1];
+          end;
+        else
+          check_load.unresolved := old_load.half_unresolved[0];
+          check_load.distance   := old_load.half_distance[0];
+        end;
+        check_load.wrapped := old_load.wrap_seen | mark;
+        cover "a counter wrap marks a load in the pipe" mark;
+        if !check_load.unresolved then
+          undefine check_load.distance;
+          undefine check_load.wrapped;
+        end;
+      end;
+      undefine check_load.half_unresolved;
+      undefine check_load.half_distance;
+      undefine check_load.wrap_seen;
+
+    case CL_PARKED:
+      if old_sq[old_load.wait_entry].drain = DRAIN_LEFT then
+        check_load.phase := CL_L1;
+        check_load.wrap_seen := false;
+        undefine check_load.wait_entry;
+      end;
+
+    case CL_EXECUTED:
+      -- in-order check, once every older FENCE.TSO has completed
+      if mark & old_load.unresolved then
+        check_load.wrapped := true;
+      end;
+      if FencesDone(old_sq) then
+        if !old_load.unresolved then
+          check_load.phase := CL_PASSED;
+        elsif AllLeft(old_sq) | achk.form = CHECK_EARLY then
+          if achk.enabled then
+            hit := old_load.wrapped | TableHit(old_seq, old_table, old_load.distance);
+          else
+            hit := true;
+          end;
+          if !hit then
+            cover "a flagged load passes the check without a replay" true;
+            check_load.phase := CL_PASSED;
+          elsif AllLeft(old_sq) then
+            for c : Chunk do
+              if c >= LoadFirst() & c <= LoadLast() then
+                check_load.value[c - LoadFirst()] := old_memory[c];
+              end;
+            end;
+            cover "a replay corrects a stale value"
+              exists c : Chunk do c >= LoadFirst() & c <= LoadLast()
+                & old_load.value[c - LoadFirst()] != old_memory[c] end;
+            check_load.phase := CL_PASSED;
+          end;
+        end;
+        if check_load.phase = CL_PASSED then
+          undefine check_load.unresolved;
+          undefine check_load.distance;
+          undefine check_load.wrapped;
+        end;
+      end;
+
+    else
+    end;
+
+    -- ------------------------------------------------------------------------
+    -- Commit in program order
+    -- ------------------------------------------------------------------------
+    head := SQ_ENTRIES;
+    for k : EntryId do
+      if head = SQ_ENTRIES & !old_sq[k].committed then
+        head := k;
+      end;
+    end;
+    if head != SQ_ENTRIES then
+      if commit then
+        sq[head].committed := true;
+      end;
+    elsif old_load.phase = CL_PASSED then
+      for c : Chunk do
+        if c >= LoadFirst() & c <= LoadLast() then
+          if check_load.value[c - LoadFirst()] != ExpectedChunk(c) then
+            Stale();
+          end;
+        end;
+      end;
+      check_load.phase := CL_COMMITTED;
+      undefine check_load.value;
+    end;
+  end;
+end;
+
+-- Every phase of a run only advances, so the restart closes the only cycle
+-- and deadlock detection alone shows that each run can finish.
+rule "address check run restarts"
+  scenario = ACHK & CheckRunDone()
+==>
+begin
+  StartCheckRun();
+end;
+
+-- ============================================================================
 -- Properties
 -- ============================================================================
 
@@ -1717,3 +2448,21 @@ cover "passing an unfinished barrier breaks load order"
 
 cover "a mismatch without the hold squashes twice"
   scenario = RUN & run.variant = VARIANT_NO_HOLD & run.broken;
+
+cover "a counter that skips FENCE.TSO misnumbers an entry"
+  scenario = ACHK & achk.form = CHECK_FENCE_UNNUMBERED & achk.broken;
+
+cover "the younger half's bound lets a stale value commit"
+  scenario = ACHK & achk.form = CHECK_YOUNGER_HALF & achk.broken;
+
+cover "a first pass counted resolved lets a stale value commit"
+  scenario = ACHK & achk.form = CHECK_FIRST_PASS & achk.broken;
+
+cover "a wrap that marks no load lets a stale value commit"
+  scenario = ACHK & achk.form = CHECK_NO_WRAP_MARK & achk.broken;
+
+cover "a counter that counts drain passes lets a stale value commit"
+  scenario = ACHK & achk.form = CHECK_COUNT_PASSES & achk.broken;
+
+cover "a check before the stores leave lets a stale value commit"
+  scenario = ACHK & achk.form = CHECK_EARLY & achk.broken;
