@@ -10,11 +10,12 @@ were given only the requirements and the plan. They worked concrete cases throug
 it and reported faults they could show. A second review of the plan added six
 cases, and the two protocol models (``make model``) found four more. The change
 from one replay at a time to the replay pipeline was reviewed in the same way and
-added eight cases. Each finding
-names the failing case, its severity, the fix and the test or run that covers it.
-Tests are named as the regression names them (``make test``). Where the covering
-test is not yet written, the finding says so, and the gap is also listed in the
-known issues.
+added eight cases. The address check of the unresolved flag was reviewed in the
+same way and added five cases, and the pipe model then found three more. Each
+finding names the failing case, its severity, the fix and the test or run that
+covers it. Tests are named as the regression names them (``make test``), with
+their seeds. Where the covering test is not yet written or does not pass, the
+finding says so.
 
 2. Findings
 ===========
@@ -34,37 +35,37 @@ The findings of the first review are listed below.
      - TSO ordered writes: a missing head entry refuses the resident entry behind it for order, and the resident entry waits for a fill that never comes. The same happens with no MSHR free.
      - Hang
      - Refusals carry a cause. A miss is retried after its MSHR's fill, busy after any fill or a fixed count, and order-refused entries are resent in age order behind the oldest refused one.
-     - ``top.dr01_sb_refusal.tso``, ``unit.store_buffer`` (DR-01 and MSHR cases), model ``lsu_pipe``
+     - ``top.dr01_sb_refusal.tso.21``, ``top.dr01_sb_refusal.rvwmo.22``, ``unit.store_buffer`` (DR-01 and MSHR cases), model ``lsu_pipe``
    * - DR-02
      - A wake event (walk-done, a store leaving the SQ, a predicted store resolving) arrives while the load is still in the pipe, and the load parks after it and never wakes.
      - Hang
      - Walk-done follows the misses it answers. At L3 the pipe checks the wake condition against the current state, and the LQ applies the events of the park cycle to the entry it writes.
-     - ``top.dr02_wake_race.rvwmo``, ``unit.load_queue``, model ``lsu_pipe``
+     - ``top.dr02_wake_race.rvwmo.24``, ``top.dr02_wake_race.tso.23``, ``unit.load_queue``, model ``lsu_pipe``
    * - DR-03
      - RVWMO ``sd A; fence.tso; sd F``: the barrier reaches the SB ahead of A, so F can drain first.
      - Ordering violation
      - FENCE.TSO takes an SQ entry and becomes the SB barrier when the SQ moves it there, in order with the stores.
-     - ``top.dr03_fence_tso.rvwmo`` and ``.tso`` (graph and per-poll values), ``unit.store_buffer`` (barrier case), model ``lsu_replay``
+     - ``top.dr03_fence_tso.rvwmo.71`` and ``top.dr03_fence_tso.tso.72`` (graph and per-poll values), ``unit.store_buffer`` (barrier case), model ``lsu_replay``
    * - DR-04
      - A mismatching load and a younger store of its stale value are both counted commit-ready before the squash.
      - Data corruption
      - The load is commit-ready only from the cycle after its squash, and the ROB acts on a squash before any commit.
-     - ``top.dr04_squash_commit.rvwmo``, ``unit.replay``, port checker
+     - ``top.dr04_squash_commit.rvwmo.26``, ``top.dr04_squash_commit.tso.25``, ``unit.replay``, port checker
    * - DR-05
      - TSO MP: the invalidation of B is reported after the fill of A, so the ordering check sees B's bucket unchanged.
      - Ordering violation
      - L1D rule: an invalidation is reported in the cycle it takes effect, ahead of later fills, responses and acknowledges.
-     - Testbench L1D model, ``top.dr05_tso_mp.tso`` and ``.rvwmo`` (300 rounds with residency, fill delay and invalidation rate drawn per round)
+     - Testbench L1D model, ``top.dr05_tso_mp.tso.73`` and ``top.dr05_tso_mp.rvwmo.74`` (300 rounds with residency, fill delay and invalidation rate drawn per round)
    * - DR-06
      - An SC after the LR lock timed out, before the remote store's invalidation arrives, succeeds and loses the remote update.
      - Data corruption
      - The reservation is cleared in the cycle the timeout unlock is sent.
-     - ``top.dr06_sc_timeout.rvwmo`` and ``.tso``, ``unit.store_buffer`` (head case), model ``lsu_pipe``
+     - ``top.dr06_sc_timeout.rvwmo.75`` and ``top.dr06_sc_timeout.tso.76``, ``unit.store_buffer`` (head case), model ``lsu_pipe``
    * - DR-07
      - A store that misses the DTLB never resolves. A split store is resolved after its first half, and a younger load to the second line commits stale bytes.
      - Hang, data corruption
      - A store that misses parks in its SQ entry and is re-issued after walk-done. An entry is resolved only when every half has translated.
-     - ``top.dr07_store_tlb.rvwmo``, ``unit.store_queue``
+     - ``top.dr07_store_tlb.rvwmo.28``, ``top.dr07_store_tlb.tso.27``, ``unit.store_queue``
    * - DR-08
      - A counter wraps in the cycle a load in L1 stamps it, and after a full period the stamp reads unchanged.
      - Ordering violation (rare)
@@ -74,7 +75,7 @@ The findings of the first review are listed below.
      - A load searching in the cycle an older store resolves in S2 sees it unresolved, so half the loads replay.
      - Target missed
      - The L2 search also compares against the store in S2 of the same cycle.
-     - ``top.dr09_same_cycle_resolve.rvwmo``, ``unit.store_queue``
+     - ``top.dr09_same_cycle_resolve.rvwmo.29``, ``top.dr09_same_cycle_resolve.tso.30``, ``unit.store_queue``
    * - DR-10
      - The scoreboard binds a write-and-restore value to the latest store and finds a false cycle.
      - False failure
@@ -94,12 +95,12 @@ The findings of the first review are listed below.
      - Two loads finishing together on the two pipes mark the younger one reordered.
      - Target missed
      - A load completing in the other pipe in the same cycle counts as executed.
-     - ``top.dr13_pair_complete.rvwmo``, ``unit.load_queue``
+     - ``top.dr13_pair_complete.rvwmo.31``, ``unit.load_queue``
    * - DR-14
      - A flush applied a cycle late leaves stale free counts, and the ROB allocates past the new tail.
      - Hang or corruption
      - The flush is applied in the cycle it arrives and the free counts read zero in the next cycle.
-     - ``top.dr14_alloc_after_flush.rvwmo``, ``top.alloc_after_flush.rvwmo.10``, ``unit.queue_ctrl``
+     - ``top.dr14_alloc_after_flush.rvwmo.33``, ``top.dr14_alloc_after_flush.tso.32``, ``top.alloc_after_flush.rvwmo.10``, ``unit.queue_ctrl``
 
 The second review of the plan found the cases below.
 
@@ -121,22 +122,22 @@ The second review of the plan found the cases below.
      - A hart spinning on LR keeps its line locked, and the lock holder never gets write permission.
      - Hang
      - An LR or AMO first unlocks any held line, and the L1D performs deferred invalidations before granting a new lock.
-     - ``top.sr2_spin.rvwmo`` and ``.tso``, model ``lsu_pipe``, ``unit.store_buffer`` (head case)
+     - ``top.sr2_spin.rvwmo.77`` and ``top.sr2_spin.tso.78``, model ``lsu_pipe``, ``unit.store_buffer`` (head case)
    * - SR-3
      - With a full window, a flush after the youngest op names the head tag and removes every op.
      - Hang
      - The ROB never sends a flush when no younger op exists, and the port checker asserts that the flush tag is not the head tag.
-     - ``top.sr3_full_window.rvwmo``, port checker
+     - ``top.sr3_full_window.rvwmo.37``, ``top.sr3_full_window.tso.36``, port checker
    * - SR-4
      - A slow uncached read answered miss is repeated and reads the device twice.
      - Data loss, hang
      - An uncached read is performed once. The L1D keeps the data under the MSHR, and the repeated request collects it.
-     - ``top.sr4_slow_device.rvwmo`` and ``.tso`` (the testbench device returns a new value on every read), ``unit.store_buffer``
+     - ``top.sr4_slow_device.rvwmo.65`` and ``top.sr4_slow_device.tso.66`` (the testbench device returns a new value on every read), ``unit.store_buffer``
    * - SR-5
      - A pending mode change never takes effect under steady traffic.
      - Hang
      - Free counts read zero while the change is pending, so the queues drain.
-     - ``top.sr5_mode_change.rvwmo``, ``unit.regs``, ``unit.queue_ctrl``
+     - ``top.sr5_mode_change.rvwmo.38``, ``top.sr5_mode_change.tso.39``, ``unit.regs``, ``unit.queue_ctrl``
    * - SR-6
      - SC.aqrl does not order younger loads, because SC has no LQ entry.
      - Ordering violation
@@ -158,7 +159,7 @@ The protocol models found the cases below, each a counterexample to an earlier f
      - TSO, no-unresolved-store with no-recent-miss: a line gains write permission without a fill event, so the fill epoch misses an incoming edge and a forbidden outcome commits.
      - Ordering violation
      - Every gain of write permission is reported as a fill, and granting it invalidates every other copy.
-     - Model ``lsu_replay`` (SC order program), ``top.l1d_permission_fill.rvwmo`` and ``.tso``
+     - Model ``lsu_replay`` (SC order program), ``top.l1d_permission_fill.rvwmo.63`` and ``top.l1d_permission_fill.tso.64``
    * - MF-2
      - TSO, two SB entries for line A: the older is refused for a miss, and after the fill the L1D takes the younger as the refused line sent again, so the older value is left in memory.
      - Data corruption
@@ -227,3 +228,73 @@ fault in the design as built, and the reason is given in place of a fix.
      - Target missed
      - The replay epoch counts a read when compare takes it. The select counts older reads still in flight as taken, and loads in flight are marked when an older read is taken.
      - ``unit.replay`` (dropped read marks nothing, read sent again after a miss marks earlier loads, epoch checked against every pass), ``make formal`` replay proof (reordered only by taken reads)
+
+The review of the address check of the unresolved flag found the cases below.
+The protocol model ``lsu_pipe`` was then run on the check with the fixes in
+place, and the rows name what it showed. The directed tests named here have not
+yet run against RTL that holds the whole check (the store queue does not yet
+report the search bound or mark the entries that write memory), so none of
+them counts as passing.
+
+.. list-table:: Address check review
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - ``fence.tso; sd a,0(x5); sd b,0(x6)`` with x6 late and equal to x5, and ``ld 0(x5)`` forwarding a from the first store. If FENCE.TSO took no number, the late store would leave with a number below the load's bound, and the load would commit a instead of b.
+     - Data corruption
+     - The sequence counter advances for every SQ entry that leaves, FENCE.TSO included. FENCE.TSO writes no granule.
+     - ``top.achk_dr15.rvwmo.141`` and ``top.achk_dr15.tso.142``. Model ``lsu_pipe`` (numbering property with FENCE.TSO at every position). The model shows that with the bound held as a distance, a counter that skips FENCE.TSO only widens the window, so the directed test cannot fail on that fault alone. Only a numbering property can show it, and ``make formal`` does not yet prove one with the check on (DR-17).
+   * - DR-16
+     - Split ``ld`` at X+60: the first half bypasses an unresolved ``sw`` to X+60, and the second half forwards from a ``sw`` to X+64 with a later bound. Keeping the second half's bound and flag leaves the first store's bytes unchecked.
+     - Data corruption
+     - A split load keeps the older bound of its halves and the OR of their unresolved flags.
+     - ``top.achk_dr16.rvwmo.143`` and ``top.achk_dr16.tso.144`` (the late store early, and in S2 during either half's search). Model ``lsu_pipe``, in which the second half's rule commits stale bytes when the store resolves during the second half's search.
+   * - DR-17
+     - The proof with the check on, as first worded, was too strong (a store older than the forwarding store need not cause a replay) and too weak (it kept the reordered condition, so in-order loads were unchecked), and a check that is on at reset breaks the requirements' property as worded.
+     - Unsound proof
+     - The check is off at reset. With it off, the property as worded. With it on, the property over every load bounded by the forwarding store, plus the numbering invariant, with FENCE.TSO and split accesses in the harness.
+     - ``make formal`` proves the property with the check off (replay proof). The property with the check on and the numbering invariant are not yet written, so this finding is not covered.
+   * - DR-18
+     - A copy with dst = src + 0x1080 puts store i-16 and load i on one page offset, so a hash of page-offset bits sends every flagged load to a hit, whatever the table size.
+     - Target missed
+     - The hash takes the whole physical granule address. The bound is the later of the store after the forwarding store and the oldest older unresolved store.
+     - ``prog_rate.copy_align.rvwmo.211`` to ``.216`` (random source and destination alignments and distances, replays per thousand loads, target 50) and ``prog.copy_align`` in both modes (seeds 201 to 206).
+   * - DR-19
+     - A split ``sd`` at X+60 and a younger ``lw`` at X+64 issue together. The load's L2 search meets the store's first pass in S2 and counts the store as resolved, so the load reads stale bytes with its unresolved flag clear.
+     - Data corruption
+     - The same-cycle S2 compare counts a store as resolved only on its last pass.
+     - ``top.achk_dr19.rvwmo.145`` and ``top.achk_dr19.tso.146`` (load issued from one cycle before to two after the store), with the check off and on. Model ``lsu_pipe``, in which the first-pass rule commits stale bytes with the check off and on.
+The model also found the three faults below in forms of the check that the
+plan does not use. The first is the rule for wrapped loads that the review
+noted without a case.
+
+.. list-table:: Address check model
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - MF-5
+     - A wrap of the sequence counter clears the table in the cycle in which the entry numbered all ones leaves, so that entry's own write is lost. A flagged load whose bound is that store passes the check and commits stale bytes.
+     - Data corruption
+     - The wrap marks every executed load and every load in L1 to L3 as wrapped, and a wrapped load with the unresolved flag is always replayed.
+     - ``top.achk_wrap.rvwmo.155`` and ``top.achk_wrap.tso.156`` (the late store numbered all ones, seven-bit counter). Model ``lsu_pipe``, in which a wrap that marks no load commits stale bytes.
+   * - MF-6
+     - ``sw Y`` (address late), ``sd X+60`` across a line, FENCE.TSO, then ``lw Y``. If the counter advanced on each drain pass of the split store, the first store's number would lie four below the counter at the check while the load's bound distance is three, and the load would pass with stale bytes.
+     - Data corruption
+     - The counter advances once per SQ entry, and both drain passes of a split store write the same number.
+     - Model ``lsu_pipe``. No directed test yet.
+   * - MF-7
+     - Two stores to X+16, then ``sd X+4`` with a late address, and ``ld X+4`` across two granules. A flagged load decided at the ordering pointer, while the late store is still in the SQ, finds no table entry and passes with stale bytes.
+     - Data corruption
+     - A flagged load is decided only once every older SQ entry has left, and until then it neither passes nor replays.
+     - Model ``lsu_pipe``. No directed test yet.
