@@ -544,6 +544,109 @@ youngest entry and drains oldest first with ordered line writes, and a FENCE.TSO
 has no effect. In TSO mode an AMO, LR or SC waits for the SB to drain, as in
 RVWMO.
 
+5.4 Address Check
+-----------------
+
+The unresolved flag alone replays every load that searched the SQ while an older
+store address was still unknown, whatever that address turns out to be. The
+address check narrows this term without searching any queue. It is enabled by
+FILTER bit 2 (ACHK), which is clear after reset, so out of reset the filters of
+section 5.1 apply exactly. The check changes only which loads replay. A load
+whose early value may be stale through an older store is still replayed, so
+every committed value is the same with the check on or off.
+
+Every SQ entry takes a store sequence number as it leaves the SQ. The number is
+the value of a ``SEQ_W``-bit counter, which is zero after reset and advances by
+one for every entry that leaves, whatever its kind (store, IO store, SC, AMO,
+FENCE.TSO or a faulted entry). An entry that writes memory (store, IO store, SC
+and AMO, but not FENCE.TSO or a faulted entry) also writes its number into a
+granule table, at the entry of every 8-byte granule (``PA[47:3]``) in which it
+writes a byte. A store that crosses a line does this on each of its two passes,
+with one number. When the counter steps from all ones to zero, every table
+entry is invalidated, the invalidation winning over a write in the same cycle,
+and every load in flight is marked wrapped, exactly as for an epoch wrap.
+
+The table has ``2**GRAN_IDX_W`` entries, each a valid bit and a number. Bit ``i``
+of the index of granule ``g`` is the XOR of every bit ``g[j]`` with
+``j mod GRAN_IDX_W == i``. The parameters of the check are listed in the
+following table.
+
+.. table:: Address check parameters
+
+   ================  =======  ===============================================
+   Parameter         Default  Meaning
+   ================  =======  ===============================================
+   ``SEQ_W``         16       Width of the store sequence number
+   ``GRAN_IDX_W``    8        Granule table index width (256 entries)
+   ================  =======  ===============================================
+
+A load reads the table at one or two granules: the granule of its first byte
+and, when it touches a second granule, that one too (the first granule of the
+second line for a line-crossing load, the next granule otherwise). At its SQ
+search a load also records a bound distance ``d``. Let ``P`` be the load's SQ
+position (the SQ tail at its allocation), ``U`` the oldest older store whose
+address was unresolved and ``F`` the store it forwarded from. Then
+``d = P - U`` when the load did not forward and ``d = min(P - F - 1, P - U)``
+when it did, counted in SQ entries. A line-crossing load keeps the larger ``d``
+of its two halves and the OR of their unresolved flags.
+
+With ACHK set, a load whose unresolved flag is set is held at the check pointer,
+neither passed nor read, until every older store has left the SQ. It is decided
+no earlier than the cycle after the one in which the SQ head reaches ``P``. Its
+unresolved term is then true only when the load is marked wrapped, or when a
+valid table entry of one of its granules holds a number ``n`` with
+``1 <= (S - n) mod 2**SEQ_W <= d``, where ``S`` is the counter value at the
+decision (the number that the entry at ``P`` will take). The filter code then
+applies as in section 5.1 with that term in place of the flag. The same term
+selects the squash cause and decides whether a mismatch trains the predictor.
+Loads without the flag, and every load while ACHK is clear, are decided as in
+section 5.1. Up to four loads are decided per cycle either way.
+
+The check is sound because, with no remote write, an early value can be stale
+only through an older store that was unresolved at the load's search and younger
+than the store it forwarded from. Such a store has left the SQ before the
+decision and has written every granule it touches with a number inside the
+load's bound, and no younger store can leave before the load commits. Two
+granules that share a table entry, and a store to other bytes of the same
+granule, only cost replays.
+
+ACHK is read at the decision, like the filter code, and a write takes effect at
+once. This is safe because the counter, the table and every load's bound and
+granules are maintained whatever the bit, so a load decided just after the bit
+is set meets a complete table. A load already decided, or already in the replay
+pipeline, completes under the setting of its decision.
+
+The check adds three counters to the register description. Their rules are
+listed in the following table.
+
+.. table:: Address check counters
+
+   =============  ==================================================================
+   Counter        Counted
+   =============  ==================================================================
+   REPLAY_UNRES   Each replay counted by REPLAY whose unresolved term held (after
+                  the check when ACHK is set)
+   REPLAY_EPOCH   Each replay counted by REPLAY whose unresolved term was clear and
+                  whose reorder or epoch term held
+   CHECK_SAVED    Each load with the unresolved flag set that passed without a
+                  replay because ACHK was set and its unresolved term was false
+   =============  ==================================================================
+
+The check meets other requests in the cases below.
+
+.. table:: Address check outcomes
+
+   =============================================  ==============================================
+   Case                                           Outcome
+   =============================================  ==============================================
+   Counter wrap and a table write in one cycle    Every entry is invalid afterwards.
+   Last older store leaves the SQ                 The load is decided at the earliest in the
+                                                  cycle after the SQ head reaches ``P``.
+   ACHK written while flagged loads wait          Each load is decided with the bit in force
+                                                  at its decision.
+   Line-crossing load, one half flagged           The load is flagged, with the larger bound.
+   =============================================  ==============================================
+
 6. Head Operations and Modes
 ============================
 

@@ -27,11 +27,11 @@ The registers are listed in the following table.
    ======  ==============  ======  ==========  ============================================
    0x000   ID              RO      0x4E420100  Block identifier
    0x004   MODE            RW      0x00000000  Requested mode, mode in force, pending flag
-   0x008   FILTER          RW      0x00000000  Replay filter
+   0x008   FILTER          RW      0x00000000  Replay filter and address check enable
    0x00C   PRED_CTRL       RW      0x00000001  Dependence predictor enable
    0x010   PRED_CLEAR      RW      0x00010000  Predictor clear period in cycles
    0x014   CNT_CTRL        WO      0x00000000  Counter clear
-   0x100   CNT0 to CNT16   RO      0x00000000  Event counters, one word each (section 4)
+   0x100   CNT0 to CNT19   RO      0x00000000  Event counters, one word each (section 4)
    ======  ==============  ======  ==========  ============================================
 
 3. Fields
@@ -62,8 +62,22 @@ of REQ equal to the mode in force clears PENDING and cancels a pending change.
 3.2 FILTER
 ----------
 
-Bits 1:0 select the replay filter. A write takes effect in the next cycle,
-which is safe because every flag and stamp is recorded whatever the filter. The
+The FILTER register selects the replay filter and enables the address check of
+the unresolved flag. Its fields are listed in the following table.
+
+.. table:: FILTER fields
+
+   =====  ======  ======  =====  ==========================================================
+   Bit    Name    Access  Reset  Description
+   =====  ======  ======  =====  ==========================================================
+   1:0    CODE    RW      0      Replay filter, coded as below
+   2      ACHK    RW      0      Address check enable
+   =====  ======  ======  =====  ==========================================================
+
+A write takes effect in the next cycle. This is safe because every flag, stamp,
+bound and granule table entry is recorded whatever the setting, and each load
+is decided with the setting in force at its decision. The interface
+specification (section 5.4) gives the rule of the address check. The filter
 codes are listed in the following table.
 
 .. table:: FILTER codes
@@ -124,6 +138,9 @@ the following table.
    0x138   STALL_TLB_MISS    Cycles with a load parked on a DTLB miss
    0x13C   PRED_CONFLICT     Allocation cycles in which an SSIT bank was asked twice
    0x140   SQUASH_OTHER      Squashes with neither cause flagged
+   0x144   REPLAY_UNRES      Replays whose cause includes the unresolved flag
+   0x148   REPLAY_EPOCH      Replays caused by the reorder or epoch term only
+   0x14C   CHECK_SAVED       Flagged loads whose replay the address check removed
    ======  ================  ==================================================================
 
 The LQ and SQ full counts leave out reset, the cycle after a flush and a pending

@@ -391,6 +391,7 @@ module nb_lsu #(
     // configuration and counters
     wire                         mode;
     wire [`NB_FILTER_W-1:0]      filter;
+    wire                         achk_en;
     wire                         pred_enable;
     wire [31:0]                  pred_clear_period;
     wire                         mode_hold;
@@ -1152,6 +1153,7 @@ module nb_lsu #(
         .s_apb_pslverr     (s_apb_pslverr),
         .mode              (mode),
         .filter            (filter),
+        .achk_en           (achk_en),
         .pred_enable       (pred_enable),
         .pred_clear_period (pred_clear_period),
         .mode_hold         (mode_hold),

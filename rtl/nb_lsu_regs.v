@@ -20,6 +20,7 @@ module nb_lsu_regs (
     // configuration
     output wire                    mode,
     output wire [`NB_FILTER_W-1:0] filter,
+    output wire                    achk_en,
     output wire                    pred_enable,
     output wire [            31:0] pred_clear_period,
 
@@ -86,6 +87,7 @@ module nb_lsu_regs (
     reg mode_reg;
     reg mode_hold_reg;
     reg [`NB_FILTER_W-1:0] filter_reg;
+    reg achk_reg;
     reg pred_enable_reg;
     reg [31:0] clear_period_reg;
 
@@ -103,6 +105,7 @@ module nb_lsu_regs (
             mode_reg         <= `NB_MODE_RVWMO;
             mode_hold_reg    <= 1'b0;
             filter_reg       <= `NB_FILTER_NUS_NRS;
+            achk_reg         <= 1'b0;
             pred_enable_reg  <= 1'b1;
             clear_period_reg <= CLEAR_DEFAULT;
         end else begin
@@ -117,6 +120,7 @@ module nb_lsu_regs (
 
             if (write_access && hit_filter) begin
                 filter_reg <= s_apb_pwdata[`NB_FILTER_W-1:0];
+                achk_reg   <= s_apb_pwdata[`NB_FILTER_ACHK_BIT];
             end
 
             if (write_access && hit_pred) begin
@@ -132,6 +136,7 @@ module nb_lsu_regs (
     assign mode              = mode_reg;
     assign mode_hold         = mode_hold_reg;
     assign filter            = filter_reg;
+    assign achk_en           = achk_reg;
     assign pred_enable       = pred_enable_reg;
     assign pred_clear_period = clear_period_reg;
 
@@ -185,6 +190,7 @@ module nb_lsu_regs (
         end
         if (hit_filter) begin
             read_value[`NB_FILTER_W-1:0] = filter_reg;
+            read_value[`NB_FILTER_ACHK_BIT] = achk_reg;
         end
         if (hit_pred) begin
             read_value[PRED_EN_BIT] = pred_enable_reg;

@@ -14,6 +14,8 @@ module nb_lsu_regs_chk (
     input logic        s_apb_pready,
     input logic        s_apb_pslverr,
     input logic        mode,
+    input logic [ 1:0] filter,
+    input logic        achk_en,
     input logic        mode_hold,
     input logic        lq_empty,
     input logic        sq_empty,
@@ -70,6 +72,20 @@ module nb_lsu_regs_chk (
     ) |-> $past(
         mode_hold && lq_empty && sq_empty && sb_empty
     ));
+    // ========================================================================
+    // Filter and address check enable
+    // ========================================================================
+    a_filter_from_write :
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) && !$stable(
+        {achk_en, filter}
+    ) |-> $past(
+        s_apb_psel && s_apb_penable && s_apb_pwrite && (s_apb_paddr == 12'h008)
+    ));
+    a_check_off_after_reset :
+    assert property (@(posedge clk) $past(rst) && !rst |-> !achk_en);
+
     a_hold_known :
     assert property (@(posedge clk) disable iff (rst) !$isunknown(mode_hold) && !$isunknown(mode));
 
@@ -87,6 +103,8 @@ bind nb_lsu_regs nb_lsu_regs_chk u_regs_chk (
     .s_apb_pready (s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .mode         (mode),
+    .filter       (filter),
+    .achk_en      (achk_en),
     .mode_hold    (mode_hold),
     .lq_empty     (lq_empty),
     .sq_empty     (sq_empty),

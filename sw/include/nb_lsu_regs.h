@@ -34,6 +34,7 @@
 // FILTER
 // ----------------------------------------------------------------------------
 #define NB_LSU_FILTER_MASK          0x3u
+#define NB_LSU_FILTER_ACHK          (1u << 2)
 #define NB_LSU_FILTER_NUS_NRS       0u
 #define NB_LSU_FILTER_NUS_NRM       1u
 #define NB_LSU_FILTER_NO_REORDER    2u
@@ -71,6 +72,9 @@
 #define NB_LSU_CNT_STALL_TLB_MISS   14u
 #define NB_LSU_CNT_PRED_CONFLICT    15u
 #define NB_LSU_CNT_SQUASH_OTHER     16u
-#define NB_LSU_NUM_CNT              17u
+#define NB_LSU_CNT_REPLAY_UNRES     17u
+#define NB_LSU_CNT_REPLAY_EPOCH     18u
+#define NB_LSU_CNT_CHECK_SAVED      19u
+#define NB_LSU_NUM_CNT              20u
 
 #endif

@@ -30,6 +30,7 @@ module tb_regs;
     wire                      pslverr;
     wire                      mode;
     wire  [ `NB_FILTER_W-1:0] filter;
+    wire                      achk_en;
     wire                      pred_enable;
     wire  [             31:0] pred_clear_period;
     wire                      mode_hold;
@@ -51,6 +52,7 @@ module tb_regs;
         .s_apb_pslverr    (pslverr),
         .mode             (mode),
         .filter           (filter),
+        .achk_en          (achk_en),
         .pred_enable      (pred_enable),
         .pred_clear_period(pred_clear_period),
         .mode_hold        (mode_hold),
@@ -122,8 +124,8 @@ module tb_regs;
         read_expect(PRED_CTRL, 32'h1);
         read_expect(PRED_CLEAR, 32'd65536);
         for (int i = 0; i < NUM_CNT; i++) read_expect(CNT_BASE + 12'(4 * i), 32'h0);
-        if (mode !== 1'b0 || mode_hold !== 1'b0 || filter !== 2'd0 || pred_enable !== 1'b1 ||
-            pred_clear_period !== 32'd65536)
+        if (mode !== 1'b0 || mode_hold !== 1'b0 || filter !== 2'd0 || achk_en !== 1'b0 ||
+            pred_enable !== 1'b1 || pred_clear_period !== 32'd65536)
             fail("configuration outputs after reset");
     endtask
 
@@ -164,8 +166,20 @@ module tb_regs;
 
         // filter and predictor settings take effect at once
         write_ok(FILTER, 32'h3);
-        if (filter !== 2'd3) fail("filter output");
+        if (filter !== 2'd3 || achk_en !== 1'b0) fail("filter output");
         read_expect(FILTER, 32'h3);
+
+        // address check bit beside the filter code, upper bits ignored
+        write_ok(FILTER, 32'hFFFF_FFF5);
+        if (filter !== 2'd1 || achk_en !== 1'b1) fail("check enable output");
+        read_expect(FILTER, 32'h5);
+        write_ok(FILTER, 32'h2);
+        if (filter !== 2'd2 || achk_en !== 1'b0) fail("check enable cleared");
+        read_expect(FILTER, 32'h2);
+        write_ok(FILTER, 32'h4);
+        @(posedge clk);
+        if (achk_en !== 1'b1) fail("check enable set alone");
+        write_ok(FILTER, 32'h3);
         write_ok(PRED_CTRL, 32'h0);
         if (pred_enable !== 1'b0) fail("pred enable output");
         write_ok(PRED_CLEAR, 32'd100);
@@ -238,8 +252,8 @@ module tb_regs;
         for (int i = 0; i < NUM_CNT; i++) read_expect(CNT_BASE + 12'(4 * i), 32'h0);
         read_expect(CNT_CTRL, 32'h0);
 
-        // reset in the middle of a transfer
-        write_ok(FILTER, 32'h2);
+        // reset in the middle of a transfer, with the check enabled
+        write_ok(FILTER, 32'h6);
         @(posedge clk);
         #1;
         psel  = 1'b1;
