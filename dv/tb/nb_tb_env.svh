@@ -2,6 +2,8 @@
 // nb_tb_env.svh : models, cycle loop, tests and statistics
 // ============================================================================
 
+typedef class nb_tb_rates;
+
 class nb_tb_env;
 
   localparam longint WATCHDOG   = 20000;
@@ -152,11 +154,22 @@ class nb_tb_env;
     apb.read(nb_tb_apb::REG_ID, value);
     if (value != nb_tb_apb::ID_VALUE) nb_tb_fail($sformatf("ID reads %h", value));
     apb.write(nb_tb_apb::REG_MODE, {31'h0, cfg.mode});
-    apb.write(nb_tb_apb::REG_FILTER, {30'h0, cfg.filter});
+    apb.write(nb_tb_apb::REG_FILTER, cfg.filter_word());
     for (int i = 0; i < 100; i++) begin
       apb.read(nb_tb_apb::REG_MODE, value);
       if (value[nb_tb_apb::MODE_ACTIVE] == cfg.mode && !value[nb_tb_apb::MODE_PENDING]) break;
       if (i == 99) nb_tb_fail($sformatf("the mode never took effect, MODE reads %h", value));
+    end
+  endtask
+
+  // Address check turned over now and then while traffic runs
+  task toggle_achk();
+    while (traffic && !rob.finished()) begin
+      repeat (cfg.achk_toggle) @(posedge vif.clk);
+      if (!traffic || rob.finished()) break;
+      cfg.achk = !cfg.achk;
+      apb.write(nb_tb_apb::REG_FILTER, cfg.filter_word());
+      nb_tb_rates::achk_writes++;
     end
   endtask
 
@@ -198,6 +211,9 @@ class nb_tb_env;
     names[`NB_CNT_STALL_L1_MISS]  = "stall cycles, L1D miss";
     names[`NB_CNT_STALL_TLB_MISS] = "stall cycles, DTLB miss";
     names[`NB_CNT_PRED_CONFLICT]  = "predictor bank conflicts";
+    names[`NB_CNT_REPLAY_UNRES]   = "replays, unresolved store";
+    names[`NB_CNT_REPLAY_EPOCH]   = "replays, epoch";
+    names[`NB_CNT_CHECK_SAVED]    = "replays removed by the check";
 
     for (int i = 0; i < `NB_NUM_CNT; i++) apb.read_counter(i, count[i]);
     loads = count[`NB_CNT_LD_COMMIT];
@@ -224,6 +240,7 @@ class nb_tb_env;
     if (loads > 0)
       $display("stats: %0d.%0d replays per thousand committed loads",
                count[`NB_CNT_REPLAY] * 1000 / loads, (count[`NB_CNT_REPLAY] * 10000 / loads) % 10);
+    nb_tb_rates::print_causes("stats", count, cfg.achk);
     // Whether a trapped load counts as committed is left open
     if (cfg.reset_count == 0 && loads != rob.committed_loads &&
         loads != rob.committed_loads + rob.load_traps)
@@ -248,6 +265,10 @@ class nb_tb_env;
     apb.write(nb_tb_apb::REG_CNT_CTRL, nb_tb_apb::CNT_CLEAR);
     rob.last_commit = cycle;
     traffic = 1'b1;
+    if (cfg.achk_toggle > 0 && cfg.reset_count == 0)
+      fork
+        toggle_achk();
+      join_none
 
     // Resets in mid-traffic, each followed by an access in its first free cycle
     for (int r = 0; r < cfg.reset_count; r++) begin

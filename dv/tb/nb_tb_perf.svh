@@ -467,6 +467,33 @@ class nb_tb_replay_port extends nb_tb_stream;
 endclass
 
 // ----------------------------------------------------------------------------
+// Replay rates by cause
+// ----------------------------------------------------------------------------
+class nb_tb_rates;
+
+  static int achk_writes;
+
+  static function string per_mille(longint unsigned count, longint unsigned loads);
+    if (loads == 0) return "none";
+    return $sformatf("%0d.%0d", count * 1000 / loads, (count * 10000 / loads) % 10);
+  endfunction
+
+  // Replays per thousand committed loads, in total and by cause
+  static function void print_causes(string prefix, longint unsigned count[`NB_NUM_CNT], bit achk);
+    longint unsigned loads;
+    loads = count[`NB_CNT_LD_COMMIT];
+    $display("%s: per thousand committed loads, %s replays, %s for an unresolved store, %s for an epoch, %s removed by the check",
+             prefix, per_mille(count[`NB_CNT_REPLAY], loads),
+             per_mille(count[`NB_CNT_REPLAY_UNRES], loads),
+             per_mille(count[`NB_CNT_REPLAY_EPOCH], loads),
+             per_mille(count[`NB_CNT_CHECK_SAVED], loads));
+    $display("%s: address check %s at the end, %0d writes of the check bit in mid-run", prefix,
+             nb_tb_pick(achk, "on", "off"), achk_writes);
+  endfunction
+
+endclass
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 typedef class nb_tb_replay_b2b;

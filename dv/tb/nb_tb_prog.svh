@@ -50,6 +50,8 @@ class nb_tb_cfg;
   bit               trace              = 0;
   longint           cycle_limit        = 0;
   bit               alloc_every_cycle  = 0;
+  bit               achk               = 0;
+  int unsigned      achk_toggle        = 0;
 
   constraint c_ops {
     soft num_ops inside {[400 : 3000]};
@@ -169,6 +171,34 @@ class nb_tb_cfg;
     endcase
   endfunction
 
+  // The address check is on for the rate targets and drawn from the knobs for random traffic,
+  // so that the other draws of a seed stay as they were. A run that starts with the check
+  // off always toggles it, so every random run has it on for a while.
+  function void post_randomize();
+    int unsigned draw;
+    achk_toggle = 0;
+    draw        = num_ops * 7 + load_pct * 13 + pool_size * 29 + issue_delay_max;
+    if (test_name == "prog_rate" || test_name == "mp_target") achk = 1'b1;
+    else if (random_traffic()) begin
+      achk = draw[0];
+      if (!achk || draw[1]) achk_toggle = 200 + (draw * 37) % 800;
+    end else achk = 1'b0;
+  endfunction
+
+  function bit random_traffic();
+    if (test_name.len() > 6 && test_name.substr(0, 5) == "litmus") return 1'b1;
+    return test_name inside {"random", "random_nrm", "random_no_reorder", "random_replay_all",
+                             "reset", "faults", "flush", "alloc_after_flush", "prog", "mp_random",
+                             "mp_snoop", "mp_miss", "mp_noreorder", "mp_replay_all", "litmus"};
+  endfunction
+
+  function bit [31:0] filter_word();
+    bit [31:0] word;
+    word                      = {30'h0, filter};
+    word[`NB_FILTER_ACHK_BIT] = achk;
+    return word;
+  endfunction
+
   // Plusargs override the drawn values
   function void override();
     string text;
@@ -179,6 +209,11 @@ class nb_tb_cfg;
       else $fatal(1, "unknown +MODE=%s", text);
     end
     if ($value$plusargs("FILTER=%d", value)) filter = value[1:0];
+    if ($value$plusargs("ACHK=%d", value)) begin
+      achk        = value[0];
+      achk_toggle = 0;
+    end
+    if ($value$plusargs("ACHK_TOGGLE=%d", value)) achk_toggle = value;
     if ($value$plusargs("OPS=%d", value)) num_ops = value;
     if ($value$plusargs("FLUSH=%d", value)) flush_per_mille = value;
     if ($value$plusargs("WRONG_PATH=%d", value)) wrong_path_pct = value;
@@ -195,6 +230,8 @@ class nb_tb_cfg;
              test_name, nb_tb_pick(mode, "tso", "rvwmo"), filter, num_ops, load_pct, pool_size);
     $display("cfg: cross line %0d%% page %0d%% alias %0d%% io %0d%% fault %0d%% noncanonical %0d%%",
              line_cross_pct, page_cross_pct, alias_pct, io_pct, fault_pct, noncanonical_pct);
+    $display("cfg: address check %s at start%s", nb_tb_pick(achk, "on", "off"),
+             nb_tb_pick(achk_toggle > 0, $sformatf(", toggled every %0d cycles", achk_toggle), ""));
     $display("cfg: atomics %0d%% (misaligned %0d%%, IO %0d%%) fences %0d%%", atomic_pct,
              misaligned_atomic_pct, io_atomic_pct, fence_pct);
     $display("cfg: wrong path %0d%% of allocation cycles, tag gaps up to %0d", wrong_path_pct,

@@ -146,6 +146,8 @@ class nb_tb_system;
     for (int h = 0; h < HARTS; h++) begin
       cfg[h].mode   = cfg[0].mode;
       cfg[h].filter = cfg[0].filter;
+      cfg[h].achk        = cfg[0].achk;
+      cfg[h].achk_toggle = cfg[0].achk_toggle;
       cfg[h].override();
       harts[h]      = new(vifs[h]);
       harts[h].cfg  = cfg[h];
@@ -336,6 +338,20 @@ class nb_tb_system;
     @reset_released;
   endtask
 
+  // Address check turned over on both harts in the same cycle
+  task toggle_achk();
+    while (traffic && !all_finished()) begin
+      repeat (harts[0].cfg.achk_toggle) @(posedge vifs[0].clk);
+      if (!traffic || all_finished()) break;
+      for (int h = 0; h < HARTS; h++) harts[h].cfg.achk = !harts[h].cfg.achk;
+      fork
+        harts[0].apb.write(nb_tb_apb::REG_FILTER, harts[0].cfg.filter_word());
+        harts[1].apb.write(nb_tb_apb::REG_FILTER, harts[1].cfg.filter_word());
+      join
+      nb_tb_rates::achk_writes++;
+    end
+  endtask
+
   function bit all_finished();
     for (int h = 0; h < HARTS; h++) if (!harts[h].rob.finished()) return 1'b0;
     foreach (agents[a]) if (!agents[a].done()) return 1'b0;
@@ -384,6 +400,8 @@ class nb_tb_system;
     longint unsigned replays[HARTS];
     longint unsigned total_loads;
     longint unsigned total_replays;
+    longint unsigned total[`NB_NUM_CNT];
+    longint unsigned value;
 
     $display("stats: %0d invalidations between harts, %0d agent stores", coherence.invalidations,
              coherence.agent_stores);
@@ -398,6 +416,10 @@ class nb_tb_system;
     total_loads   = 0;
     total_replays = 0;
     for (int h = 0; h < HARTS; h++) begin
+      for (int i = 0; i < `NB_NUM_CNT; i++) begin
+        harts[h].apb.read_counter(i, value);
+        total[i] = (h == 0) ? value : total[i] + value;
+      end
       harts[h].apb.read_counter(`NB_CNT_LD_COMMIT, loads[h]);
       harts[h].apb.read_counter(`NB_CNT_REPLAY, replays[h]);
       total_loads   += loads[h];
@@ -409,6 +431,7 @@ class nb_tb_system;
                h, harts[h].rob.loads_issued, harts[h].rob.ahead_operand + harts[h].rob.ahead_port,
                harts[h].rob.ahead_operand, harts[h].rob.ahead_port);
     end
+    nb_tb_rates::print_causes("target", total, harts[0].cfg.achk);
     if (total_loads == 0) nb_tb_fail("target: no committed loads");
     else begin
       $display("target: replays %0d.%0d%% of committed loads, limit %0d%%",
@@ -445,6 +468,10 @@ class nb_tb_system;
       harts[h].rob.last_commit = cycle;
     end
     traffic = 1'b1;
+    if (harts[0].cfg.achk_toggle > 0 && !litmus_test())
+      fork
+        toggle_achk();
+      join_none
 
     if (litmus_test()) run_litmus();
     else begin
@@ -530,8 +557,12 @@ class nb_tb_system;
     for (int run = 0; run < iterations; run++) begin
       if (run > 0 && run % FILTER_PERIOD == 0 && !$test$plusargs("FILTER=")) begin
         filter = filter + 2'($urandom_range(3, 1));
+        if (harts[0].cfg.achk_toggle > 0) begin
+          for (int h = 0; h < HARTS; h++) harts[h].cfg.achk = !harts[h].cfg.achk;
+          nb_tb_rates::achk_writes++;
+        end
         for (int h = 0; h < HARTS; h++)
-          harts[h].apb.write(nb_tb_apb::REG_FILTER, {30'h0, filter});
+          harts[h].apb.write(nb_tb_apb::REG_FILTER, {29'h0, harts[h].cfg.achk, filter});
         filters_used[filter] = 1'b1;
       end
       run_litmus_once(run, variants[(fences == 2) ? $urandom_range(1) : fences]);

@@ -618,6 +618,10 @@ class nb_tb_directed extends nb_tb_env;
     setup();
     rob.last_commit = cycle;
     traffic = 1'b1;
+    if (cfg.achk_toggle > 0)
+      fork
+        toggle_achk();
+      join_none
 
     body();
     wait_quiet();
