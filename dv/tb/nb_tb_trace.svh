@@ -231,6 +231,12 @@ class nb_tb_prog_run extends nb_tb_directed;
   virtual function bit choose_knobs();
     int value;
     if (!cfg.pick("prog")) return 0;
+
+    // The replay-rate target is measured with the address check on
+    if (rate_target) begin
+      cfg.achk        = 1'b1;
+      cfg.achk_toggle = 0;
+    end
     if (age_ordered) cfg.tlb_miss_pct = 0;
     if ($value$plusargs("TLB_MISS=%d", value)) cfg.tlb_miss_pct = value;
     if (age_ordered) begin
