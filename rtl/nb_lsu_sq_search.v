@@ -28,6 +28,7 @@ module nb_lsu_sq_search #(
     output wire                      srch_wait_data,
     output wire                      srch_unres,
     output wire [`NB_SSIT_IDX_W-1:0] srch_unres_ssit,
+    output wire [      SQ_PTR_W-1:0] srch_bound,
 
     // entry state
     input wire [SQ_PTR_W-1:0] head_ptr,
@@ -76,6 +77,8 @@ module nb_lsu_sq_search #(
     localparam NUM_GROUPS = (SQ_DEPTH + GROUP - 1) / GROUP;
     localparam NUM_SLOTS = NUM_GROUPS * GROUP;
 
+    localparam [SQ_PTR_W-1:0] DEPTH_PTR = SQ_DEPTH[SQ_PTR_W-1:0];
+
     // entry inside [lo, hi) in circular order, with hi at most a queue ahead
     function automatic in_range;
         input [SQ_PTR_W-1:0] lo;
@@ -88,6 +91,18 @@ module nb_lsu_sq_search #(
             below_hi = (idx < hi[SQ_IDX_W-1:0]);
             if (lo[SQ_IDX_W] == hi[SQ_IDX_W]) in_range = above_lo & below_hi;
             else in_range = above_lo | below_hi;
+        end
+    endfunction
+
+    // entries from an older pointer up to a younger one, at most a queue apart
+    function automatic [SQ_PTR_W-1:0] ptr_dist;
+        input [SQ_PTR_W-1:0] from;
+        input [SQ_PTR_W-1:0] to;
+        reg [SQ_PTR_W-1:0] diff;
+        begin
+            diff = {1'b0, to[SQ_IDX_W-1:0]} - {1'b0, from[SQ_IDX_W-1:0]};
+            if (from[SQ_IDX_W] != to[SQ_IDX_W]) diff = diff + DEPTH_PTR;
+            ptr_dist = diff;
         end
     endfunction
 
@@ -145,7 +160,10 @@ module nb_lsu_sq_search #(
     reg [NUM_GROUPS-1:0] unr_valid_reg;
     reg [NUM_GROUPS-1:0] unr_below_reg;
     reg [    SSIT_W-1:0] unr_ssit_reg    [0:NUM_GROUPS-1];
+    reg [NUM_GROUPS-1:0] unr_above_reg;
+    reg [  SQ_PTR_W-1:0] unr_oldest_reg  [0:NUM_GROUPS-1];
     reg                  l3_valid_reg;
+    reg [  SQ_PTR_W-1:0] l3_pos_reg;
 
     genvar gg;
     generate
@@ -156,9 +174,12 @@ module nb_lsu_sq_search #(
             wire [   GROUP-1:0] u_all;
             wire [   GROUP-1:0] u_below;
             wire [   GROUP-1:0] u_pick;
+            wire [   GROUP-1:0] o_above;
+            wire [   GROUP-1:0] o_pick;
 
             reg  [   GROUP-1:0] m_one;
             reg  [   GROUP-1:0] u_one;
+            reg  [   GROUP-1:0] o_one;
             reg                 win_cover;
             reg                 win_kind;
             reg                 win_data_ok;
@@ -166,6 +187,7 @@ module nb_lsu_sq_search #(
             reg  [ GROUP_W-1:0] win_shift;
             reg  [    XLEN-1:0] win_data;
             reg  [  SSIT_W-1:0] win_ssit;
+            reg  [SQ_PTR_W-1:0] win_oldest;
 
             assign m_all   = overlap[gg*GROUP+:GROUP];
             assign m_below = m_all & below_pos[gg*GROUP+:GROUP];
@@ -173,6 +195,10 @@ module nb_lsu_sq_search #(
             assign u_all   = unres[gg*GROUP+:GROUP];
             assign u_below = u_all & below_pos[gg*GROUP+:GROUP];
             assign u_pick  = (|u_below) ? u_below : u_all;
+
+            // oldest unresolved is the lowest index at or above ld_pos first
+            assign o_above = u_all & ~below_pos[gg*GROUP+:GROUP];
+            assign o_pick  = (|o_above) ? o_above : u_all;
 
             // youngest is the highest index on the same side of ld_pos
             always @* begin : b_group_pick
@@ -188,9 +214,12 @@ module nb_lsu_sq_search #(
                 win_shift   = {GROUP_W{1'b0}};
                 win_data    = {XLEN{1'b0}};
                 win_ssit    = {SSIT_W{1'b0}};
+                o_one       = {GROUP{1'b0}};
+                win_oldest  = {SQ_PTR_W{1'b0}};
                 for (gj = 0; gj < GROUP; gj = gj + 1) begin
                     m_one[gj] = m_pick[gj] & ~(|(m_pick >> (gj + 1)));
                     u_one[gj] = u_pick[gj] & ~(|(u_pick >> (gj + 1)));
+                    o_one[gj] = o_pick[gj] & ~(|(o_pick & ~({GROUP{1'b1}} << gj)));
                     ge        = gg * GROUP + gj;
                     if (ge < SQ_DEPTH) begin
                         win_cover   = win_cover | (m_one[gj] & covered[ge]);
@@ -203,6 +232,8 @@ module nb_lsu_sq_search #(
                                                     va_off[ge*OFF_W+:GROUP_W]));
                         win_data    = win_data | ({XLEN{m_one[gj]}} & data_next[ge*XLEN+:XLEN]);
                         win_ssit    = win_ssit | ({SSIT_W{u_one[gj]}} & ssit[ge*SSIT_W+:SSIT_W]);
+                        win_oldest  = win_oldest | ({SQ_PTR_W{o_one[gj]}} &
+                                                    {wrap[ge], ge[SQ_IDX_W-1:0]});
                     end
                 end
             end
@@ -224,6 +255,8 @@ module nb_lsu_sq_search #(
                 grp_data_reg[gg]    <= win_data;
                 unr_below_reg[gg]   <= |u_below;
                 unr_ssit_reg[gg]    <= win_ssit;
+                unr_above_reg[gg]   <= |o_above;
+                unr_oldest_reg[gg]  <= win_oldest;
             end
         end
     endgenerate
@@ -234,6 +267,7 @@ module nb_lsu_sq_search #(
         end else begin
             l3_valid_reg <= ld_valid;
         end
+        l3_pos_reg <= ld_pos;
     end
 
     // ========================================================================
@@ -243,6 +277,8 @@ module nb_lsu_sq_search #(
     wire [NUM_GROUPS-1:0] g_pick;
     wire [NUM_GROUPS-1:0] v_below;
     wire [NUM_GROUPS-1:0] v_pick;
+    wire [NUM_GROUPS-1:0] o_above;
+    wire [NUM_GROUPS-1:0] o_pick;
     wire                  found;
     wire                  usable;
 
@@ -250,9 +286,12 @@ module nb_lsu_sq_search #(
     assign g_pick  = (|g_below) ? g_below : grp_valid_reg;
     assign v_below = unr_valid_reg & unr_below_reg;
     assign v_pick  = (|v_below) ? v_below : unr_valid_reg;
+    assign o_above = unr_valid_reg & unr_above_reg;
+    assign o_pick  = (|o_above) ? o_above : unr_valid_reg;
 
     reg [NUM_GROUPS-1:0] g_one;
     reg [NUM_GROUPS-1:0] v_one;
+    reg [NUM_GROUPS-1:0] o_one;
     reg                  fin_cover;
     reg                  fin_kind;
     reg                  fin_data_ok;
@@ -260,6 +299,7 @@ module nb_lsu_sq_search #(
     reg [   GROUP_W-1:0] fin_shift;
     reg [      XLEN-1:0] fin_data;
     reg [    SSIT_W-1:0] fin_ssit;
+    reg [  SQ_PTR_W-1:0] fin_oldest;
 
     always @* begin : b_final_pick
         integer fj;
@@ -271,9 +311,11 @@ module nb_lsu_sq_search #(
         fin_shift   = {GROUP_W{1'b0}};
         fin_data    = {XLEN{1'b0}};
         fin_ssit    = {SSIT_W{1'b0}};
+        fin_oldest  = {SQ_PTR_W{1'b0}};
         for (fj = 0; fj < NUM_GROUPS; fj = fj + 1) begin
             g_one[fj]   = g_pick[fj] & ~(|(g_pick >> (fj + 1)));
             v_one[fj]   = v_pick[fj] & ~(|(v_pick >> (fj + 1)));
+            o_one[fj]   = o_pick[fj] & ~(|(o_pick & ~({NUM_GROUPS{1'b1}} << fj)));
             fin_cover   = fin_cover | (g_one[fj] & grp_cover_reg[fj]);
             fin_kind    = fin_kind | (g_one[fj] & grp_kind_reg[fj]);
             fin_data_ok = fin_data_ok | (g_one[fj] & grp_data_ok_reg[fj]);
@@ -281,8 +323,22 @@ module nb_lsu_sq_search #(
             fin_shift   = fin_shift | ({GROUP_W{g_one[fj]}} & grp_shift_reg[fj]);
             fin_data    = fin_data | ({XLEN{g_one[fj]}} & grp_data_reg[fj]);
             fin_ssit    = fin_ssit | ({SSIT_W{v_one[fj]}} & unr_ssit_reg[fj]);
+            fin_oldest  = fin_oldest | ({SQ_PTR_W{o_one[fj]}} & unr_oldest_reg[fj]);
         end
     end
+
+    // ========================================================================
+    // Stage 2 (L3): bound distance
+    // ========================================================================
+    // The bound is the later of the store after the forwarding store and the
+    // oldest older unresolved store, so the distance is the smaller one.
+    wire [SQ_PTR_W-1:0] unres_dist;
+    wire [SQ_PTR_W-1:0] fwd_dist;
+    wire [SQ_PTR_W-1:0] bound_dist;
+
+    assign unres_dist = ptr_dist(fin_oldest, l3_pos_reg);
+    assign fwd_dist   = ptr_dist(fin_ptr, l3_pos_reg) - {{(SQ_PTR_W - 1) {1'b0}}, 1'b1};
+    assign bound_dist = (srch_fwd & (fwd_dist < unres_dist)) ? fwd_dist : unres_dist;
 
     assign found           = l3_valid_reg & (|grp_valid_reg);
     assign usable          = fin_cover & fin_kind & fin_data_ok;
@@ -294,5 +350,6 @@ module nb_lsu_sq_search #(
     assign srch_data       = fin_data >> {fin_shift, 3'b000};
     assign srch_unres      = l3_valid_reg & (|unr_valid_reg);
     assign srch_unres_ssit = fin_ssit;
+    assign srch_bound      = srch_unres ? bound_dist : {SQ_PTR_W{1'b0}};
 
 endmodule

@@ -69,6 +69,7 @@ module nb_lsu_store_queue #(
     output wire [                 1:0] srch_wait_data,
     output wire [                 1:0] srch_unres,
     output wire [2*`NB_SSIT_IDX_W-1:0] srch_unres_ssit,
+    output wire [      2*SQ_PTR_W-1:0] srch_bound,
 
     // predicted-store check, level, per pipe
     input  wire [2*SQ_PTR_W-1:0] pred_ptr,
@@ -92,6 +93,7 @@ module nb_lsu_store_queue #(
     output wire [`NB_LINE_BYTES-1:0] drn_mask,
     output wire [      `NB_XLEN-1:0] drn_data,
     output wire [     `NB_DRN_W-1:0] drn_kind,
+    output wire                      drn_writes,
     output wire                      drain,
 
     // entry at the commit pointer, for head ops
@@ -384,6 +386,10 @@ module nb_lsu_store_queue #(
     assign drn_off   = va_reg[head_idx][OFF_W-1:0];
     assign drn_data  = data_reg[head_idx];
 
+    // FENCE.TSO and faulted entries leave without writing memory
+    assign drn_writes = drn_valid & ~fence_reg[head_idx] & ~fault_reg[head_idx] &
+                        ((op_reg[head_idx] == `NB_OP_STORE) | atomic[head_idx]);
+
     always @(posedge clk) begin
         if (rst) begin
             drn_hi_reg <= 1'b0;
@@ -664,6 +670,7 @@ module nb_lsu_store_queue #(
                 .srch_wait_data (srch_wait_data[pp]),
                 .srch_unres     (srch_unres[pp]),
                 .srch_unres_ssit(srch_unres_ssit[pp*SSIT_W+:SSIT_W]),
+                .srch_bound     (srch_bound[pp*SQ_PTR_W+:SQ_PTR_W]),
                 .head_ptr       (head_ptr),
                 .valid          (valid_reg),
                 .wrap           (wrap_reg),
