@@ -287,6 +287,9 @@ module nb_lsu #(
     wire [1:0]                   srch_wait_data;
     wire [1:0]                   srch_unres;
     wire [2*`NB_SSIT_IDX_W-1:0]  srch_unres_ssit;
+    // verilator lint_off UNUSEDSIGNAL
+    wire [2*SQ_PTR_W-1:0]        srch_bound;
+    // verilator lint_on UNUSEDSIGNAL
     wire [2*SQ_PTR_W-1:0]        pred_ptr;
     wire [1:0]                   pred_pending;
     wire [1:0]                   sbs_valid;
@@ -307,6 +310,9 @@ module nb_lsu #(
     wire [`NB_LINE_BYTES-1:0]    drn_mask;
     wire [`NB_XLEN-1:0]          drn_data;
     wire [`NB_DRN_W-1:0]         drn_kind;
+    // verilator lint_off UNUSEDSIGNAL
+    wire                         drn_writes;
+    // verilator lint_on UNUSEDSIGNAL
     wire                         sq_cm_valid;
     wire [`NB_OP_W-1:0]          sq_cm_op;
     wire [`NB_PA_W-1:0]          sq_cm_pa;
@@ -929,6 +935,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data),
         .srch_unres       (srch_unres),
         .srch_unres_ssit  (srch_unres_ssit),
+        .srch_bound       (srch_bound),
         .pred_ptr         (pred_ptr),
         .pred_pending     (pred_pending),
         .res_valid        (sq_res_valid),
@@ -946,6 +953,7 @@ module nb_lsu #(
         .drn_mask         (drn_mask),
         .drn_data         (drn_data),
         .drn_kind         (drn_kind),
+        .drn_writes       (drn_writes),
         .drain            (sq_drain),
         .cm_valid         (sq_cm_valid),
         .cm_op            (sq_cm_op),
