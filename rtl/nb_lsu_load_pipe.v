@@ -6,14 +6,15 @@
 module nb_lsu_load_pipe #(
     parameter LQ_DEPTH = 96,
     parameter SQ_DEPTH = 64,
-    parameter EPOCH_W  = `NB_EPOCH_W,
+    parameter EPOCH_W = `NB_EPOCH_W,
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W = $clog2(SQ_DEPTH),
     // verilator lint_off UNUSEDPARAM
     // Pointer widths are kept so that every LSU unit takes one parameter list.
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     // verilator lint_on UNUSEDPARAM
-    parameter SQ_PTR_W = SQ_IDX_W + 1
+    parameter SQ_PTR_W = SQ_IDX_W + 1,
+    parameter GRAN_IDX_W = `NB_GRAN_IDX_W
 ) (
     input wire clk,
     input wire rst,
@@ -93,6 +94,7 @@ module nb_lsu_load_pipe #(
     input  wire                      srch_wait_data,
     input  wire                      srch_unres,
     input  wire [`NB_SSIT_IDX_W-1:0] srch_unres_ssit,
+    input  wire [      SQ_PTR_W-1:0] srch_bound,
     output wire [      SQ_PTR_W-1:0] pred_ptr,
     input  wire                      pred_pending,
 
@@ -110,6 +112,7 @@ module nb_lsu_load_pipe #(
     input wire [        `NB_BUCKETS-1:0] snoop_wrap,
     input wire                           fill_wrap,
     input wire                           rpl_wrap,
+    input wire                           seq_wrap,
 
     // L3 entry write
     output wire                      wr_valid,
@@ -135,6 +138,10 @@ module nb_lsu_load_pipe #(
     output wire [       EPOCH_W-1:0] wr_fill,
     output wire [       EPOCH_W-1:0] wr_rpl,
     output wire                      wr_wrapped,
+    output wire [      SQ_PTR_W-1:0] wr_bound,
+    output wire [    GRAN_IDX_W-1:0] wr_gran0,
+    output wire [    GRAN_IDX_W-1:0] wr_gran1,
+    output wire                      wr_gran1_en,
 
     // fault report and counters
     output wire                   fault_valid,
@@ -267,6 +274,7 @@ module nb_lsu_load_pipe #(
         .snoop_wrap      (snoop_wrap),
         .fill_wrap       (fill_wrap),
         .rpl_wrap        (rpl_wrap),
+        .seq_wrap        (seq_wrap),
         .l0_tag          (l0_tag),
         .l0_kill         (l0_kill),
         .l1_kill         (l1_kill),
@@ -379,7 +387,7 @@ module nb_lsu_load_pipe #(
     assign l2_io         = m_tlb_resp_hit & m_tlb_resp_io;
     assign l2_pa         = m_tlb_resp_paddr;
     assign l2_access     = l2_live_reg & ~l2_kill & m_tlb_resp_hit & ~l2_xl_fault & ~l2_io & ~l2_lr;
-    assign l2_wrap       = snoop_wrap[l2_bucket_reg] | fill_wrap | rpl_wrap;
+    assign l2_wrap       = snoop_wrap[l2_bucket_reg] | fill_wrap | rpl_wrap | seq_wrap;
 
     // killed unless the data can be used, so LR and IO loads never read it
     assign m_l1_tag_ppn  = l2_pa[PA_W-1:PGOFF_W];
@@ -403,10 +411,11 @@ module nb_lsu_load_pipe #(
     nb_lsu_load_pipe_merge #(
         .LQ_DEPTH(LQ_DEPTH),
         .SQ_DEPTH(SQ_DEPTH),
-        .EPOCH_W (EPOCH_W),
+        .EPOCH_W(EPOCH_W),
         .LQ_IDX_W(LQ_IDX_W),
         .SQ_IDX_W(SQ_IDX_W),
-        .SQ_PTR_W(SQ_PTR_W)
+        .SQ_PTR_W(SQ_PTR_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_merge (
         .clk            (clk),
         .rst            (rst),
@@ -450,6 +459,7 @@ module nb_lsu_load_pipe #(
         .srch_wait_data (srch_wait_data),
         .srch_unres     (srch_unres),
         .srch_unres_ssit(srch_unres_ssit),
+        .srch_bound     (srch_bound),
         .pred_ptr       (pred_ptr),
         .pred_pending   (pred_pending),
         .sbs_data       (sbs_data),
@@ -457,6 +467,7 @@ module nb_lsu_load_pipe #(
         .snoop_wrap     (snoop_wrap),
         .fill_wrap      (fill_wrap),
         .rpl_wrap       (rpl_wrap),
+        .seq_wrap       (seq_wrap),
         .m_ld_wb_valid  (m_ld_wb_valid),
         .m_ld_wb_tag    (m_ld_wb_tag),
         .m_ld_wb_data   (m_ld_wb_data),
@@ -485,6 +496,10 @@ module nb_lsu_load_pipe #(
         .wr_fill        (wr_fill),
         .wr_rpl         (wr_rpl),
         .wr_wrapped     (wr_wrapped),
+        .wr_bound       (wr_bound),
+        .wr_gran0       (wr_gran0),
+        .wr_gran1       (wr_gran1),
+        .wr_gran1_en    (wr_gran1_en),
         .fault_valid    (fault_valid),
         .fault_tag      (fault_tag),
         .fault_cause    (fault_cause),

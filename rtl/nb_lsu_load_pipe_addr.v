@@ -62,6 +62,7 @@ module nb_lsu_load_pipe_addr #(
     input wire [        `NB_BUCKETS-1:0] snoop_wrap,
     input wire                           fill_wrap,
     input wire                           rpl_wrap,
+    input wire                           seq_wrap,
 
     // flush match
     output wire [`NB_TAG_W-1:0] l0_tag,
@@ -295,7 +296,7 @@ module nb_lsu_load_pipe_addr #(
     // stamps before this cycle's events
     assign l1_bucket       = `NB_BUCKET_OF(l1_va_reg);
     assign l1_snoop        = snoop_epochs[l1_bucket*EPOCH_W+:EPOCH_W];
-    assign l1_wrap         = snoop_wrap[l1_bucket] | fill_wrap | rpl_wrap;
+    assign l1_wrap         = snoop_wrap[l1_bucket] | fill_wrap | rpl_wrap | seq_wrap;
 
     // ========================================================================
     // L1 stage to L2

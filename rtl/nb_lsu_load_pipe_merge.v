@@ -6,10 +6,11 @@
 module nb_lsu_load_pipe_merge #(
     parameter LQ_DEPTH = 96,
     parameter SQ_DEPTH = 64,
-    parameter EPOCH_W  = `NB_EPOCH_W,
+    parameter EPOCH_W = `NB_EPOCH_W,
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W = $clog2(SQ_DEPTH),
-    parameter SQ_PTR_W = SQ_IDX_W + 1
+    parameter SQ_PTR_W = SQ_IDX_W + 1,
+    parameter GRAN_IDX_W = `NB_GRAN_IDX_W
 ) (
     input wire clk,
     input wire rst,
@@ -61,6 +62,7 @@ module nb_lsu_load_pipe_merge #(
     input  wire                       srch_wait_data,
     input  wire                       srch_unres,
     input  wire [ `NB_SSIT_IDX_W-1:0] srch_unres_ssit,
+    input  wire [       SQ_PTR_W-1:0] srch_bound,
     output wire [       SQ_PTR_W-1:0] pred_ptr,
     input  wire                       pred_pending,
     input  wire [8*`NB_WIN_BYTES-1:0] sbs_data,
@@ -70,6 +72,7 @@ module nb_lsu_load_pipe_merge #(
     input wire [`NB_BUCKETS-1:0] snoop_wrap,
     input wire                   fill_wrap,
     input wire                   rpl_wrap,
+    input wire                   seq_wrap,
 
     // load result port
     output wire                 m_ld_wb_valid,
@@ -102,6 +105,10 @@ module nb_lsu_load_pipe_merge #(
     output wire [       EPOCH_W-1:0] wr_fill,
     output wire [       EPOCH_W-1:0] wr_rpl,
     output wire                      wr_wrapped,
+    output wire [      SQ_PTR_W-1:0] wr_bound,
+    output wire [    GRAN_IDX_W-1:0] wr_gran0,
+    output wire [    GRAN_IDX_W-1:0] wr_gran1,
+    output wire                      wr_gran1_en,
 
     // fault report and counters
     output wire                   fault_valid,
@@ -125,6 +132,7 @@ module nb_lsu_load_pipe_merge #(
     localparam SSIT_W = `NB_SSIT_IDX_W;
     localparam BUCKET_W = `NB_BUCKET_W;
     localparam WAKE_W = `NB_WAKE_W;
+    localparam GRAN_W = `NB_GRAN_W;
 
     // ========================================================================
     // L3: data merge, decision, writeback and entry write
@@ -300,11 +308,16 @@ module nb_lsu_load_pipe_merge #(
     reg  [ EPOCH_W-1:0] hold_fill_reg;
     reg  [ EPOCH_W-1:0] hold_rpl_reg;
     reg                 hold_wrapped_reg;
+    reg  [SQ_PTR_W-1:0] hold_bound_reg;
 
     wire                l3_hold;
     wire                l3_wrap;
+    wire [SQ_PTR_W-1:0] half_bound;
 
-    assign l3_wrap = snoop_wrap[l3_bucket_reg] | fill_wrap | rpl_wrap;
+    assign l3_wrap = snoop_wrap[l3_bucket_reg] | fill_wrap | rpl_wrap | seq_wrap;
+
+    // a half without an unresolved store has no bound
+    assign half_bound = srch_unres ? srch_bound : {SQ_PTR_W{1'b0}};
 
     assign l3_hold = l3_vld_reg & l3_live_reg & l3_split_reg & ~l3_high_reg;
 
@@ -343,6 +356,7 @@ module nb_lsu_load_pipe_merge #(
             hold_wait_data_reg <= srch_wait_data;
             hold_mshr_reg      <= m_l1_resp_mshr;
             hold_ssit_reg      <= srch_unres_ssit;
+            hold_bound_reg     <= half_bound;
             hold_pa_reg        <= l3_pa_reg;
             hold_snoop_reg     <= l3_snoop_reg;
             hold_bucket_reg    <= l3_bucket_reg;
@@ -493,6 +507,45 @@ module nb_lsu_load_pipe_merge #(
     assign wr_fill = use_hold ? hold_fill_reg : l3_fill_reg;
     assign wr_rpl = use_hold ? hold_rpl_reg : l3_rpl_reg;
     assign wr_wrapped = final_wrapped;
+
+    // ------------------------------------------------------------------------
+    // Address check fields
+    // ------------------------------------------------------------------------
+    // A split keeps the older bound of its halves, which is the larger
+    // distance, so the first half's stores are still checked.
+    wire              hold_older;
+    wire [       3:0] size_bytes;
+    wire [       3:0] first_end;
+    wire [GRAN_W-1:0] gran0;
+    wire [GRAN_W-1:0] gran1;
+
+    assign hold_older = use_hold & (hold_bound_reg > half_bound);
+    assign wr_bound = hold_older ? hold_bound_reg : half_bound;
+
+    // An access inside one line that crosses a granule never leaves the
+    // line, so only the granule bits within the line are incremented.
+    assign size_bytes = (l3_size_reg == `NB_SZ_BYTE) ? 4'd1 :
+                        (l3_size_reg == `NB_SZ_HALF) ? 4'd2 :
+                        (l3_size_reg == `NB_SZ_WORD) ? 4'd4 : 4'd8;
+    assign first_end = {1'b0, wr_pa[2:0]} + size_bytes;
+    assign gran0 = wr_pa[PA_W-1:3];
+    assign gran1      = l3_split_reg ? {l3_pa_reg[PA_W-1:OFF_W], 3'b000} :
+                                       {wr_pa[PA_W-1:OFF_W], wr_pa[OFF_W-1:3] + 3'd1};
+    assign wr_gran1_en = l3_split_reg | (first_end > 4'd8);
+
+    nb_lsu_gran_hash #(
+        .IDX_W(GRAN_IDX_W)
+    ) u_hash0 (
+        .gran(gran0),
+        .idx (wr_gran0)
+    );
+
+    nb_lsu_gran_hash #(
+        .IDX_W(GRAN_IDX_W)
+    ) u_hash1 (
+        .gran(gran1),
+        .idx (wr_gran1)
+    );
 
     // fault report and counters
     assign fault_valid = ~rst & final_live & final_fault;

@@ -5,9 +5,11 @@
 
 module nb_lsu_load_queue_window #(
     parameter LQ_DEPTH = 96,
-    parameter EPOCH_W  = `NB_EPOCH_W,
+    parameter EPOCH_W = `NB_EPOCH_W,
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
-    parameter LQ_PTR_W = LQ_IDX_W + 1
+    parameter LQ_PTR_W = LQ_IDX_W + 1,
+    parameter SQ_PTR_W = 7,
+    parameter GRAN_IDX_W = `NB_GRAN_IDX_W
 ) (
     input wire clk,
     input wire rst,
@@ -29,6 +31,10 @@ module nb_lsu_load_queue_window #(
     input wire [     2*EPOCH_W-1:0] wr_fill,
     input wire [     2*EPOCH_W-1:0] wr_rpl,
     input wire [               1:0] wr_wrapped,
+    input wire [    2*SQ_PTR_W-1:0] wr_bound,
+    input wire [  2*GRAN_IDX_W-1:0] wr_gran0,
+    input wire [  2*GRAN_IDX_W-1:0] wr_gran1,
+    input wire [               1:0] wr_gran1_en,
     input wire                      any_wrap,
 
     // entry state
@@ -37,6 +43,7 @@ module nb_lsu_load_queue_window #(
     input wire [LQ_DEPTH-1:0] entry_load,
     input wire [LQ_DEPTH-1:0] entry_io,
     input wire [LQ_DEPTH-1:0] entry_fault,
+    input wire [LQ_DEPTH*SQ_PTR_W-1:0] entry_sq_pos,
 
     // check window at chk_ptr
     output wire [               3:0] win_valid,
@@ -52,6 +59,11 @@ module nb_lsu_load_queue_window #(
     output wire [4*`NB_BUCKET_W-1:0] win_bucket1,
     output wire [     4*EPOCH_W-1:0] win_fill,
     output wire [     4*EPOCH_W-1:0] win_rpl,
+    output wire [    4*SQ_PTR_W-1:0] win_sq_pos,
+    output wire [    4*SQ_PTR_W-1:0] win_bound,
+    output wire [  4*GRAN_IDX_W-1:0] win_gran0,
+    output wire [  4*GRAN_IDX_W-1:0] win_gran1,
+    output wire [               3:0] win_gran1_en,
     output wire [      LQ_IDX_W-1:0] det_idx
 );
 
@@ -109,13 +121,17 @@ module nb_lsu_load_queue_window #(
     reg [    LQ_DEPTH-1:0] unres_reg;
     reg [    LQ_DEPTH-1:0] reord_reg;
     reg [    LQ_DEPTH-1:0] wrapped_reg;
-    reg [     EPOCH_W-1:0] snoop0_reg  [0:LQ_DEPTH-1];
-    reg [     EPOCH_W-1:0] snoop1_reg  [0:LQ_DEPTH-1];
-    reg [`NB_BUCKET_W-1:0] bucket0_reg [0:LQ_DEPTH-1];
-    reg [`NB_BUCKET_W-1:0] bucket1_reg [0:LQ_DEPTH-1];
-    reg [     EPOCH_W-1:0] fill_reg    [0:LQ_DEPTH-1];
-    reg [     EPOCH_W-1:0] rpl_reg     [0:LQ_DEPTH-1];
-    reg [    LQ_DEPTH-1:0] wr_hit      [         0:1];
+    reg [     EPOCH_W-1:0] snoop0_reg   [0:LQ_DEPTH-1];
+    reg [     EPOCH_W-1:0] snoop1_reg   [0:LQ_DEPTH-1];
+    reg [`NB_BUCKET_W-1:0] bucket0_reg  [0:LQ_DEPTH-1];
+    reg [`NB_BUCKET_W-1:0] bucket1_reg  [0:LQ_DEPTH-1];
+    reg [     EPOCH_W-1:0] fill_reg     [0:LQ_DEPTH-1];
+    reg [     EPOCH_W-1:0] rpl_reg      [0:LQ_DEPTH-1];
+    reg [    SQ_PTR_W-1:0] bound_reg    [0:LQ_DEPTH-1];
+    reg [  GRAN_IDX_W-1:0] gran0_reg    [0:LQ_DEPTH-1];
+    reg [  GRAN_IDX_W-1:0] gran1_reg    [0:LQ_DEPTH-1];
+    reg [    LQ_DEPTH-1:0] gran1_en_reg;
+    reg [    LQ_DEPTH-1:0] wr_hit       [         0:1];
 
     always @* begin : wr_hits
         integer i;
@@ -137,15 +153,19 @@ module nb_lsu_load_queue_window #(
 
             for (p = 0; p < 2; p = p + 1) begin
                 if (wr_hit[p][i]) begin
-                    split_reg[i]   <= wr_split[p];
-                    unres_reg[i]   <= wr_unres[p];
-                    reord_reg[i]   <= wr_reord[p];
-                    snoop0_reg[i]  <= wr_snoop0[p*EPOCH_W+:EPOCH_W];
-                    snoop1_reg[i]  <= wr_snoop1[p*EPOCH_W+:EPOCH_W];
-                    bucket0_reg[i] <= wr_bucket0[p*`NB_BUCKET_W+:`NB_BUCKET_W];
-                    bucket1_reg[i] <= wr_bucket1[p*`NB_BUCKET_W+:`NB_BUCKET_W];
-                    fill_reg[i]    <= wr_fill[p*EPOCH_W+:EPOCH_W];
-                    rpl_reg[i]     <= wr_rpl[p*EPOCH_W+:EPOCH_W];
+                    split_reg[i]    <= wr_split[p];
+                    unres_reg[i]    <= wr_unres[p];
+                    reord_reg[i]    <= wr_reord[p];
+                    snoop0_reg[i]   <= wr_snoop0[p*EPOCH_W+:EPOCH_W];
+                    snoop1_reg[i]   <= wr_snoop1[p*EPOCH_W+:EPOCH_W];
+                    bucket0_reg[i]  <= wr_bucket0[p*`NB_BUCKET_W+:`NB_BUCKET_W];
+                    bucket1_reg[i]  <= wr_bucket1[p*`NB_BUCKET_W+:`NB_BUCKET_W];
+                    fill_reg[i]     <= wr_fill[p*EPOCH_W+:EPOCH_W];
+                    rpl_reg[i]      <= wr_rpl[p*EPOCH_W+:EPOCH_W];
+                    bound_reg[i]    <= wr_bound[p*SQ_PTR_W+:SQ_PTR_W];
+                    gran0_reg[i]    <= wr_gran0[p*GRAN_IDX_W+:GRAN_IDX_W];
+                    gran1_reg[i]    <= wr_gran1[p*GRAN_IDX_W+:GRAN_IDX_W];
+                    gran1_en_reg[i] <= wr_gran1_en[p];
                 end
             end
         end
@@ -264,5 +284,48 @@ module nb_lsu_load_queue_window #(
     assign win_rpl     = win_rpl_r;
 
     assign det_idx     = win_at[0];
+
+    // ========================================================================
+    // Address check fields of the window
+    // ========================================================================
+    // Read through the same one-hot selects. The block reads only the
+    // selects and the entry fields, so it can move to a registered stage fed
+    // by the next pointer without touching the rest of the window.
+    reg [  4*SQ_PTR_W-1:0] win_sq_pos_r;
+    reg [  4*SQ_PTR_W-1:0] win_bound_r;
+    reg [4*GRAN_IDX_W-1:0] win_gran0_r;
+    reg [4*GRAN_IDX_W-1:0] win_gran1_r;
+    reg [             3:0] win_gran1_en_r;
+
+    always @* begin : win_check_comb
+        integer i;
+        integer k;
+        for (k = 0; k < 4; k = k + 1) begin
+            win_sq_pos_r[k*SQ_PTR_W+:SQ_PTR_W]    = {SQ_PTR_W{1'b0}};
+            win_bound_r[k*SQ_PTR_W+:SQ_PTR_W]     = {SQ_PTR_W{1'b0}};
+            win_gran0_r[k*GRAN_IDX_W+:GRAN_IDX_W] = {GRAN_IDX_W{1'b0}};
+            win_gran1_r[k*GRAN_IDX_W+:GRAN_IDX_W] = {GRAN_IDX_W{1'b0}};
+            win_gran1_en_r[k]                     = 1'b0;
+            for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+                if (win_hot[k][i]) begin
+                    win_sq_pos_r[k*SQ_PTR_W+:SQ_PTR_W] = win_sq_pos_r[k*SQ_PTR_W+:SQ_PTR_W] |
+                                                         entry_sq_pos[i*SQ_PTR_W+:SQ_PTR_W];
+                    win_bound_r[k*SQ_PTR_W+:SQ_PTR_W] = win_bound_r[k*SQ_PTR_W+:SQ_PTR_W] |
+                                                        bound_reg[i];
+                    win_gran0_r[k*GRAN_IDX_W+:GRAN_IDX_W] =
+                        win_gran0_r[k*GRAN_IDX_W+:GRAN_IDX_W] | gran0_reg[i];
+                    win_gran1_r[k*GRAN_IDX_W+:GRAN_IDX_W] =
+                        win_gran1_r[k*GRAN_IDX_W+:GRAN_IDX_W] | gran1_reg[i];
+                    win_gran1_en_r[k] = win_gran1_en_r[k] | gran1_en_reg[i];
+                end
+            end
+        end
+    end
+
+    assign win_sq_pos   = win_sq_pos_r;
+    assign win_bound    = win_bound_r;
+    assign win_gran0    = win_gran0_r;
+    assign win_gran1    = win_gran1_r;
+    assign win_gran1_en = win_gran1_en_r;
 
 endmodule

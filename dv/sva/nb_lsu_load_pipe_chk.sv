@@ -5,7 +5,8 @@
 
 module nb_lsu_load_pipe_chk #(
     parameter TAG_W  = `NB_TAG_W,
-    parameter WAKE_W = `NB_WAKE_W
+    parameter WAKE_W = `NB_WAKE_W,
+    parameter BND_W  = 7
 ) (
     input logic              clk,
     input logic              rst,
@@ -29,6 +30,10 @@ module nb_lsu_load_pipe_chk #(
     input logic              wr_done,
     input logic              wr_fault,
     input logic [WAKE_W-1:0] wr_wake,
+    input logic              wr_split,
+    input logic              wr_unres,
+    input logic [ BND_W-1:0] wr_bound,
+    input logic              wr_gran1_en,
     input logic              fault_valid,
     input logic              cnt_fwd_sq,
     input logic              cnt_fwd_sb,
@@ -99,6 +104,15 @@ module nb_lsu_load_pipe_chk #(
     assert property (disable iff (rst) wr_valid && wr_done |-> wr_wake == `NB_WAKE_NONE);
 
     // ========================================================================
+    // Address check fields
+    // ========================================================================
+    a_bound_only_when_flagged :
+    assert property (disable iff (rst) wr_valid && !wr_unres |-> wr_bound == '0);
+
+    a_split_has_two_granules :
+    assert property (disable iff (rst) wr_valid && wr_split |-> wr_gran1_en);
+
+    // ========================================================================
     // Memory requests
     // ========================================================================
     a_kill_follows_request :
@@ -112,7 +126,9 @@ module nb_lsu_load_pipe_chk #(
 
 endmodule
 
-bind nb_lsu_load_pipe nb_lsu_load_pipe_chk u_load_pipe_chk (
+bind nb_lsu_load_pipe nb_lsu_load_pipe_chk #(
+    .BND_W(SQ_PTR_W)
+) u_load_pipe_chk (
     .clk            (clk),
     .rst            (rst),
     .s_ld_valid     (s_ld_valid),
@@ -135,6 +151,10 @@ bind nb_lsu_load_pipe nb_lsu_load_pipe_chk u_load_pipe_chk (
     .wr_done        (wr_done),
     .wr_fault       (wr_fault),
     .wr_wake        (wr_wake),
+    .wr_split       (wr_split),
+    .wr_unres       (wr_unres),
+    .wr_bound       (wr_bound),
+    .wr_gran1_en    (wr_gran1_en),
     .fault_valid    (fault_valid),
     .cnt_fwd_sq     (cnt_fwd_sq),
     .cnt_fwd_sb     (cnt_fwd_sb),

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/nb_lsu_agu.v
+rtl/nb_lsu_gran_hash.v
 rtl/nb_lsu_load_pipe_addr.v
 rtl/nb_lsu_load_pipe_merge.v
 rtl/nb_lsu_load_pipe.v

@@ -13,6 +13,7 @@ module tb_load_pipe #(
     localparam SQ_PTR_W = $clog2(SQ_DEPTH) + 1;
     localparam NB = `NB_BUCKETS;
     localparam HIST = 16;
+    localparam GIDX_W = `NB_GRAN_IDX_W;
 
     // ========================================================================
     // DUT signals
@@ -79,6 +80,7 @@ module tb_load_pipe #(
     logic                  srch_wait_data;
     logic                  srch_unres;
     logic [          10:0] srch_unres_ssit;
+    logic [  SQ_PTR_W-1:0] srch_bound;
     logic [  SQ_PTR_W-1:0] pred_ptr;
     logic                  pred_pending;
     logic                  sbs_valid;
@@ -92,6 +94,7 @@ module tb_load_pipe #(
     logic [        NB-1:0] snoop_wrap;
     logic                  fill_wrap;
     logic                  rpl_wrap;
+    logic                  seq_wrap;
     logic                  wr_valid;
     logic [  LQ_IDX_W-1:0] wr_idx;
     logic                  wr_done;
@@ -115,6 +118,10 @@ module tb_load_pipe #(
     logic [   EPOCH_W-1:0] wr_fill;
     logic [   EPOCH_W-1:0] wr_rpl;
     logic                  wr_wrapped;
+    logic [  SQ_PTR_W-1:0] wr_bound;
+    logic [    GIDX_W-1:0] wr_gran0;
+    logic [    GIDX_W-1:0] wr_gran1;
+    logic                  wr_gran1_en;
     logic                  fault_valid;
     logic [           7:0] fault_tag;
     logic [           3:0] fault_cause;
@@ -191,6 +198,7 @@ module tb_load_pipe #(
         .srch_wait_data  (srch_wait_data),
         .srch_unres      (srch_unres),
         .srch_unres_ssit (srch_unres_ssit),
+        .srch_bound      (srch_bound),
         .pred_ptr        (pred_ptr),
         .pred_pending    (pred_pending),
         .sbs_valid       (sbs_valid),
@@ -204,6 +212,7 @@ module tb_load_pipe #(
         .snoop_wrap      (snoop_wrap),
         .fill_wrap       (fill_wrap),
         .rpl_wrap        (rpl_wrap),
+        .seq_wrap        (seq_wrap),
         .wr_valid        (wr_valid),
         .wr_idx          (wr_idx),
         .wr_done         (wr_done),
@@ -227,6 +236,10 @@ module tb_load_pipe #(
         .wr_fill         (wr_fill),
         .wr_rpl          (wr_rpl),
         .wr_wrapped      (wr_wrapped),
+        .wr_bound        (wr_bound),
+        .wr_gran0        (wr_gran0),
+        .wr_gran1        (wr_gran1),
+        .wr_gran1_en     (wr_gran1_en),
         .fault_valid     (fault_valid),
         .fault_tag       (fault_tag),
         .fault_cause     (fault_cause),
@@ -270,12 +283,20 @@ module tb_load_pipe #(
         bit        exp_fwd;
         bit        exp_sb;
         bit        exp_unres;
+        int        exp_bound;
+        bit [GIDX_W-1:0] exp_gran0;
+        bit [GIDX_W-1:0] exp_gran1;
+        bit        exp_gran1_en;
         bit [47:0] exp_pa;
         bit [47:0] exp_pa_hi;
         bit        exp_pa_known;
     } inst_t;
 
     inst_t flight[$];
+
+    // a store that resolves a set number of cycles after the next load issues
+    int    late_store;
+    int    late_delay;
 
     // LQ entries seen by the pipe
     typedef struct {
@@ -306,6 +327,9 @@ module tb_load_pipe #(
     int          st_flush_stage[       5];
     int          st_now;
     int          st_reissue;
+    int          st_bound;
+    int          st_bound_first;
+    int          st_gran1;
 
     // ========================================================================
     // Environment models
@@ -323,6 +347,7 @@ module tb_load_pipe #(
     typedef struct {
         int        ptr;
         bit        resolved;
+        int        resolve_at;
         bit [47:0] pa;
         int        nbytes;
         bit        has_data;
@@ -355,18 +380,30 @@ module tb_load_pipe #(
         return !((&va[63:47]) || !(|va[63:47]));
     endfunction
 
+    // table index of a granule: XOR fold of the granule address
+    function automatic bit [GIDX_W-1:0] gran_hash(bit [44:0] g);
+        bit [GIDX_W-1:0] idx;
+        idx = 0;
+        for (int b = 0; b < 45; b++) idx[b%GIDX_W] ^= g[b];
+        return idx;
+    endfunction
+
     function automatic bit [3:0] bucket_of(bit [63:0] a);
         return a[9:6] ^ {2'b00, a[11:10]};
     endfunction
 
     // store queue rule for one half
     task automatic sq_rule(input bit [41:0] line, input bit [63:0] mask, input int off,
-                           input int sq_pos, output bit fwd, output bit [63:0] data, output bit wt,
-                           output int wptr, output bit wdata, output bit unres, output int ssit);
+                           input int sq_pos, input int when, output bit fwd, output bit [63:0] data,
+                           output bit wt, output int wptr, output bit wdata, output bit unres,
+                           output int ssit, output int bound);
         int best;
         int ubest;
+        int uold;
         best  = -1;
         ubest = -1;
+        uold  = -1;
+        bound = 0;
         fwd   = 0;
         wt    = 0;
         wptr  = 0;
@@ -377,8 +414,10 @@ module tb_load_pipe #(
         for (int i = 0; i < stores.size(); i++) begin
             bit [63:0] smask;
             if (stores[i].ptr >= sq_pos) continue;
-            if (!stores[i].resolved) begin
+            if (!stores[i].resolved &&
+                !(stores[i].resolve_at >= 0 && when >= stores[i].resolve_at)) begin
                 if (ubest < 0 || stores[ubest].ptr < stores[i].ptr) ubest = i;
+                if (uold < 0 || stores[uold].ptr > stores[i].ptr) uold = i;
                 continue;
             end
             if (stores[i].pa[47:6] != line) continue;
@@ -389,6 +428,7 @@ module tb_load_pipe #(
         if (ubest >= 0) begin
             unres = 1;
             ssit  = stores[ubest].ptr * 5 + 1;
+            bound = sq_pos - stores[uold].ptr;
         end
         if (best >= 0) begin
             bit [63:0] smask;
@@ -398,6 +438,9 @@ module tb_load_pipe #(
             if (covers && stores[best].has_data && stores[best].plain) begin
                 fwd  = 1;
                 data = stores[best].data >> (8 * (off - stores[best].pa[5:0]));
+                // the bound is the store after the forwarding one when that is later
+                if (uold >= 0 && stores[best].ptr + 1 > stores[uold].ptr)
+                    bound = sq_pos - stores[best].ptr - 1;
             end else begin
                 wt    = 1;
                 wptr  = stores[best].ptr;
@@ -428,6 +471,7 @@ module tb_load_pipe #(
         bit        half_sb       [2];
         bit        half_unres    [2];
         int        half_ssit     [2];
+        int        half_bound    [2];
         bit [ 7:0] bytes         [8];
         bit [47:0] half_pa       [2];
         bit        lr;
@@ -467,6 +511,7 @@ module tb_load_pipe #(
             half_sb[h]        = 0;
             half_unres[h]     = 0;
             half_ssit[h]      = 0;
+            half_bound[h]     = 0;
             half_pa[h]        = map_pa(half_va[h]);
             if (h == 0 && misal) begin
                 half_fault[h] = 1;
@@ -486,9 +531,9 @@ module tb_load_pipe #(
             if (!half_tlb_miss[h]) begin
                 bit [63:0] d;
                 bit        need;
-                sq_rule(half_pa[h][47:6], mask, half_pa[h][5:0], x.sq_pos, half_fwd[h], d,
-                        half_wait[h], half_wait_ptr[h], half_wait_data[h], half_unres[h],
-                        half_ssit[h]);
+                sq_rule(half_pa[h][47:6], mask, half_pa[h][5:0], x.sq_pos, x.t0 + 3 + h,
+                        half_fwd[h], d, half_wait[h], half_wait_ptr[h], half_wait_data[h],
+                        half_unres[h], half_ssit[h], half_bound[h]);
                 need = 0;
                 for (int i = 0; i < half_bytes[h]; i++) begin
                     bit [47:0] pa;
@@ -525,7 +570,12 @@ module tb_load_pipe #(
         x.exp_fwd      = half_fwd[0] || (x.split && half_fwd[1]);
         x.exp_sb       = half_sb[0] || (x.split && half_sb[1]);
         x.exp_unres    = half_unres[0] || (x.split && half_unres[1]);
-        x.exp_pa       = half_pa[0];
+        x.exp_bound    = half_unres[0] ? half_bound[0] : 0;
+        if (x.split && half_unres[1] && half_bound[1] > x.exp_bound) x.exp_bound = half_bound[1];
+        x.exp_gran0    = gran_hash(half_pa[0][47:3]);
+        x.exp_gran1_en = x.split || (half_pa[0][2:0] + nb > 8);
+        x.exp_gran1    = x.split ? gran_hash({half_pa[1][47:6], 3'b000}) :
+                                   gran_hash(half_pa[0][47:3] + 45'd1);        x.exp_pa       = half_pa[0];
         x.exp_pa_hi    = x.split ? half_pa[1] : half_pa[0];
         x.exp_pa_known = !(half_tlb_miss[0] || (x.split && half_tlb_miss[1]));
         x.exp_wake     = `NB_WAKE_NONE;
@@ -575,6 +625,7 @@ module tb_load_pipe #(
     bit [     NB-1:0] h_swrap     [HIST];
     bit               h_fwrap     [HIST];
     bit               h_rwrap     [HIST];
+    bit               h_qwrap     [HIST];
     int               wrap_rate;
     int               wrap_at;
     int               wrap_kind;
@@ -591,16 +642,19 @@ module tb_load_pipe #(
         snoop_wrap = 0;
         fill_wrap  = 0;
         rpl_wrap   = 0;
+        seq_wrap   = 0;
         if (wrap_rate > 0) begin
             for (int b = 0; b < NB; b++) snoop_wrap[b] = ($urandom % 100) < wrap_rate;
             fill_wrap = ($urandom % 100) < wrap_rate;
             rpl_wrap  = ($urandom % 100) < wrap_rate;
+            seq_wrap  = ($urandom % 100) < wrap_rate;
         end
         if (wrap_at == cyc) begin
             case (wrap_kind)
                 0:       snoop_wrap[wrap_bucket] = 1;
                 1:       fill_wrap = 1;
                 2:       rpl_wrap = 1;
+                3:       seq_wrap = 1;
                 default: ;
             endcase
         end
@@ -610,6 +664,7 @@ module tb_load_pipe #(
         h_swrap[s] = snoop_wrap;
         h_fwrap[s] = fill_wrap;
         h_rwrap[s] = rpl_wrap;
+        h_qwrap[s] = seq_wrap;
     endtask
 
     // ========================================================================
@@ -672,6 +727,7 @@ module tb_load_pipe #(
         srch_wait_data  = 0;
         srch_unres      = 0;
         srch_unres_ssit = $urandom;
+        srch_bound      = $urandom;
         srch_data       = {$urandom, $urandom};
         if (sq_q_v) begin
             bit        fwd;
@@ -681,13 +737,16 @@ module tb_load_pipe #(
             bit        wdata;
             bit        unres;
             int        ssit;
-            sq_rule(sq_q_line, sq_q_mask, sq_q_off, sq_q_pos, fwd, d, wt, wptr, wdata, unres, ssit);
+            int        bound;
+            sq_rule(sq_q_line, sq_q_mask, sq_q_off, sq_q_pos, cyc, fwd, d, wt, wptr, wdata, unres,
+                    ssit, bound);
             srch_fwd        = fwd;
             srch_wait       = wt;
             srch_wait_ptr   = wptr;
             srch_wait_data  = wdata;
             srch_unres      = unres;
             srch_unres_ssit = ssit;
+            if (unres) srch_bound = bound;
             if (fwd) srch_data = d;
         end
 
@@ -849,6 +908,10 @@ module tb_load_pipe #(
         x.flushed    = 0;
         x.flush_at   = 0;
         lq[e].va     = va;
+        if (late_store >= 0) begin
+            stores[late_store].resolve_at = cyc + late_delay;
+            late_store = -1;
+        end
         predict(x);
         flight.push_back(x);
     endtask
@@ -1048,6 +1111,21 @@ module tb_load_pipe #(
                   ));
         if (x.exp_pa_known && !x.exp_fault && wr_io !== x.exp_io)
             error($sformatf("load %h: io %b", x.tag, wr_io));
+        if (x.exp_pa_known && !x.exp_fault &&
+            (wr_gran0 !== x.exp_gran0 || wr_gran1_en !== x.exp_gran1_en ||
+             (x.exp_gran1_en && wr_gran1 !== x.exp_gran1)))
+            error($sformatf(
+                  "load %h va %h: granules %h %h/%b expected %h %h/%b",
+                  x.tag,
+                  x.va,
+                  wr_gran0,
+                  wr_gran1,
+                  wr_gran1_en,
+                  x.exp_gran0,
+                  x.exp_gran1,
+                  x.exp_gran1_en
+                  ));
+        if (x.exp_pa_known && !x.exp_fault && x.exp_gran1_en) st_gran1++;
 
         // stamps and wrap
         b0    = bucket_of(x.va);
@@ -1058,7 +1136,7 @@ module tb_load_pipe #(
         for (int c = x.t0 + 1; c <= x.t0 + 3 + x.split; c++) begin
             int s;
             s = c % HIST;
-            xwrap |= h_swrap[s][b0] | h_fwrap[s] | h_rwrap[s];
+            xwrap |= h_swrap[s][b0] | h_fwrap[s] | h_rwrap[s] | h_qwrap[s];
             if (x.split && c >= x.t0 + 2) xwrap |= h_swrap[s][b1];
         end
         if (wr_bucket0 !== b0 || wr_bucket1 !== b1 || wr_snoop0 !== h_snoop[s1][b0] ||
@@ -1141,6 +1219,9 @@ module tb_load_pipe #(
                       ));
             if (wr_unres !== x.exp_unres)
                 error($sformatf("load %h: unres %b expected %b", x.tag, wr_unres, x.exp_unres));
+            if (wr_bound !== SQ_PTR_W'(x.exp_bound))
+                error($sformatf("load %h: bound %0d expected %0d", x.tag, wr_bound, x.exp_bound));
+            if (x.exp_unres) st_bound++;
             if (x.exp_fwd) st_fwd_sq++;
             if (x.exp_sb) st_fwd_sb++;
         end else if (cnt_fwd_sq || cnt_fwd_sb) begin
@@ -1202,6 +1283,7 @@ module tb_load_pipe #(
         wrap_rate  = 0;
         wrap_at    = -1;
         flush_rate = 0;
+        late_store = -1;
     endtask
 
     task automatic load(bit [63:0] va, int size, bit sign_ext, bit [2:0] op = `NB_OP_LOAD,
@@ -1228,6 +1310,7 @@ module tb_load_pipe #(
         s.pa       = pa;
         s.nbytes   = nbytes;
         s.resolved = resolved;
+        s.resolve_at = -1;
         s.has_data = has_data;
         s.plain    = plain;
         s.data     = {$urandom, $urandom};
@@ -1255,6 +1338,9 @@ module tb_load_pipe #(
         st_nowrap  = 0;
         st_now     = 0;
         st_reissue = 0;
+        st_bound   = 0;
+        st_gran1   = 0;
+        st_bound_first = 0;
         foreach (st_park[i]) st_park[i] = 0;
         foreach (st_flush_stage[i]) st_flush_stage[i] = 0;
     endtask
@@ -1520,14 +1606,15 @@ module tb_load_pipe #(
         clear_env();
         // every counter in L1, L2, L3 and the hold cycle of a split load
         for (int st = 1; st <= 4; st++) begin
-            for (int k = 0; k < 4; k++) begin
+            for (int k = 0; k < 5; k++) begin
                 for (int sp = 0; sp < 2; sp++) begin
                     bit [63:0] va;
                     drain();
                     va          = sp ? PAGE_A + 64'h7fd : PAGE_A + 64'h700;
-                    // the bucket of the first line, or of the second line
+                    // the bucket of the first line, or of the second line, or
+                    // the store sequence counter
                     wrap_at     = cyc + 1 + st;
-                    wrap_kind   = (k == 3) ? 0 : k;
+                    wrap_kind   = (k == 3) ? 0 : (k == 4) ? 3 : k;
                     wrap_bucket = bucket_of(k == 3 ? va + 64'h40 : va);
                     load(va, 3, 0);
                     drain();
@@ -1548,8 +1635,57 @@ module tb_load_pipe #(
         reissue_parked();
         drain();
         report("wrap");
-        expect_stat("wrap: flagged", st_wrapped, 20);
+        expect_stat("wrap: flagged", st_wrapped, 40);
         expect_stat("wrap: not flagged", st_nowrap, 10);
+    endtask
+
+    // Bound distance of the address check, with the split merge: the first
+    // half bypasses an unresolved store to its own line and the second half
+    // forwards from a younger store.
+    task automatic t_bound();
+        bit [47:0] pa;
+        reset_stats();
+        clear_env();
+        pa = map_pa(PAGE_B + 64'h800);
+        for (int v = 0; v < 3; v++) begin
+            drain();
+            stores.delete();
+            add_store(10, pa + 64'h3c, 4, 0);
+            add_store(12, pa + 64'h40, 4);
+            // the late store stays unresolved, resolves in the second half's
+            // search, or in the first half's
+            if (v > 0) begin
+                late_store = 0;
+                late_delay = (v == 1) ? 4 : 3;
+            end
+            load(PAGE_B + 64'h83c, 3, 0, `NB_OP_LOAD, 40);
+            drain();
+        end
+
+        // forwarding store younger or older than the unresolved one
+        stores.delete();
+        add_store(20, pa + 64'h100, 8);
+        add_store(17, pa + 64'h400, 8, 0);
+        load(PAGE_B + 64'h900, 3, 0, `NB_OP_LOAD, 40);
+        load(PAGE_B + 64'h904, 2, 0, `NB_OP_LOAD, 30);
+        drain();
+        stores.delete();
+        add_store(14, pa + 64'h100, 8);
+        add_store(17, pa + 64'h400, 8, 0);
+        add_store(25, pa + 64'h480, 8, 0);
+        load(PAGE_B + 64'h900, 3, 0, `NB_OP_LOAD, 40);
+        drain();
+
+        // second half alone flagged, and granules inside one line
+        stores.delete();
+        add_store(5, pa + 64'hbc, 4);
+        add_store(3, pa + 64'h700, 8, 0);
+        load(PAGE_B + 64'h8bc, 3, 0, `NB_OP_LOAD, 7);
+        for (int o = 0; o < 8; o++) load(PAGE_B + 64'ha00 + o, 2, 0);
+        drain();
+        report("bound");
+        expect_stat("bound: flagged completions", st_bound, 7);
+        expect_stat("bound: second granule", st_gran1, 6);
     endtask
 
     // reset with a load in every stage, then a re-issue in the first cycle
@@ -1691,6 +1827,7 @@ module tb_load_pipe #(
         t_reissue();
         t_wrap();
         t_reset();
+        t_bound();
         t_random(2000);
 
         if (errors == 0) $display("PASS tb_load_pipe");

@@ -21,6 +21,7 @@ module tb_load_queue_env #(
     localparam int LQ_PTR_W = LQ_IDX_W + 1;
     localparam int SQ_PTR_W = SQ_IDX_W + 1;
     localparam int MSHR_IDS = (SQ_PTR_W < 4) ? (1 << SQ_PTR_W) : 8;
+    localparam int GIDX_W = `NB_GRAN_IDX_W;
 
     localparam int EXE_PEND = 0;
     localparam int EXE_PARK = 1;
@@ -100,6 +101,10 @@ module tb_load_queue_env #(
     logic [       2*EPOCH_W-1:0] wr_fill;
     logic [       2*EPOCH_W-1:0] wr_rpl;
     logic [                 1:0] wr_wrapped;
+    logic [      2*SQ_PTR_W-1:0] wr_bound;
+    logic [        2*GIDX_W-1:0] wr_gran0;
+    logic [        2*GIDX_W-1:0] wr_gran1;
+    logic [                 1:0] wr_gran1_en;
     logic                        ev_fill_valid;
     logic [      `NB_MSHR_W-1:0] ev_fill_mshr;
     logic                        walk_done;
@@ -121,6 +126,11 @@ module tb_load_queue_env #(
     logic [  4*`NB_BUCKET_W-1:0] win_bucket1;
     logic [       4*EPOCH_W-1:0] win_fill;
     logic [       4*EPOCH_W-1:0] win_rpl;
+    logic [      4*SQ_PTR_W-1:0] win_sq_pos;
+    logic [      4*SQ_PTR_W-1:0] win_bound;
+    logic [        4*GIDX_W-1:0] win_gran0;
+    logic [        4*GIDX_W-1:0] win_gran1;
+    logic [                 3:0] win_gran1_en;
     logic [       `NB_TAG_W-1:0] det_tag;
     logic [        `NB_PA_W-1:0] det_pa;
     logic [      `NB_LINE_W-1:0] det_pa_hi;
@@ -224,6 +234,10 @@ module tb_load_queue_env #(
         .wr_fill       (wr_fill),
         .wr_rpl        (wr_rpl),
         .wr_wrapped    (wr_wrapped),
+        .wr_bound      (wr_bound),
+        .wr_gran0      (wr_gran0),
+        .wr_gran1      (wr_gran1),
+        .wr_gran1_en   (wr_gran1_en),
         .ev_fill_valid (ev_fill_valid),
         .ev_fill_mshr  (ev_fill_mshr),
         .walk_done     (walk_done),
@@ -245,6 +259,11 @@ module tb_load_queue_env #(
         .win_bucket1   (win_bucket1),
         .win_fill      (win_fill),
         .win_rpl       (win_rpl),
+        .win_sq_pos    (win_sq_pos),
+        .win_bound     (win_bound),
+        .win_gran0     (win_gran0),
+        .win_gran1     (win_gran1),
+        .win_gran1_en  (win_gran1_en),
         .det_tag       (det_tag),
         .det_pa        (det_pa),
         .det_pa_hi     (det_pa_hi),
@@ -320,6 +339,10 @@ module tb_load_queue_env #(
         bit               has_value;
         bit               in_pipe;
         bit               issued;
+        int               bound;
+        bit [GIDX_W-1:0]  gran0;
+        bit [GIDX_W-1:0]  gran1;
+        bit               gran1_en;
     } entry_t;
 
     typedef struct {
@@ -346,6 +369,10 @@ module tb_load_queue_env #(
         bit [EPOCH_W-1:0] fill;
         bit [EPOCH_W-1:0] rpl;
         bit               wrapped;
+        int               bound;
+        bit [GIDX_W-1:0]  gran0;
+        bit [GIDX_W-1:0]  gran1;
+        bit               gran1_en;
     } write_t;
 
     entry_t        m                [LQ_DEPTH];
@@ -399,6 +426,7 @@ module tb_load_queue_env #(
     int            cov_retry_timer;
     int            cov_full;
     int            cov_pred_bypass;
+    int            cov_bound;
 
     // ========================================================================
     // Pointer and age functions
@@ -519,6 +547,10 @@ module tb_load_queue_env #(
         wr_fill       = '0;
         wr_rpl        = '0;
         wr_wrapped    = '0;
+        wr_bound      = '0;
+        wr_gran0      = '0;
+        wr_gran1      = '0;
+        wr_gran1_en   = '0;
         ev_fill_valid = 1'b0;
         ev_fill_mshr  = '0;
         walk_done     = 1'b0;
@@ -664,6 +696,10 @@ module tb_load_queue_env #(
                 wr[p].fill       = $urandom;
                 wr[p].rpl        = $urandom;
                 wr[p].wrapped    = $urandom_range(0, 19) == 0;
+                wr[p].bound      = wr[p].unres ? $urandom_range(1, SQ_DEPTH) : 0;
+                wr[p].gran0      = $urandom;
+                wr[p].gran1      = $urandom;
+                wr[p].gran1_en   = $urandom_range(0, 1);
                 roll             = $urandom_range(0, 99);
                 if (m[i].op == `NB_OP_LR) begin
                     if (roll < 10) begin
@@ -765,6 +801,10 @@ module tb_load_queue_env #(
                 wr_fill[p*EPOCH_W+:EPOCH_W] = wr[p].fill;
                 wr_rpl[p*EPOCH_W+:EPOCH_W] = wr[p].rpl;
                 wr_wrapped[p] = wr[p].wrapped;
+                wr_bound[p*SQ_PTR_W+:SQ_PTR_W] = SQ_PTR_W'(wr[p].bound);
+                wr_gran0[p*GIDX_W+:GIDX_W] = wr[p].gran0;
+                wr_gran1[p*GIDX_W+:GIDX_W] = wr[p].gran1;
+                wr_gran1_en[p] = wr[p].gran1_en;
             end
         end
 
@@ -938,6 +978,8 @@ module tb_load_queue_env #(
             if (win_valid[k] !== v) fail($sformatf("win_valid[%0d]", k));
             if (v) begin
                 if (win_done[k] !== executed(i)) fail($sformatf("win_done[%0d]", k));
+                if (win_sq_pos[k*SQ_PTR_W+:SQ_PTR_W] !== SQ_PTR_W'(m[i].sq_pos))
+                    fail($sformatf("win_sq_pos[%0d]", k));
                 if (executed(i)) begin
                     bit nocheck;
                     nocheck = (m[i].op != `NB_OP_LOAD) || m[i].io || m[i].fault;
@@ -954,6 +996,12 @@ module tb_load_queue_env #(
                         if (win_bucket1[k*4+:4] !== m[i].bucket1) fail("win_bucket1");
                         if (win_fill[k*EPOCH_W+:EPOCH_W] !== m[i].fill) fail("win_fill");
                         if (win_rpl[k*EPOCH_W+:EPOCH_W] !== m[i].rpl) fail("win_rpl");
+                        if (win_bound[k*SQ_PTR_W+:SQ_PTR_W] !== SQ_PTR_W'(m[i].bound))
+                            fail($sformatf("win_bound[%0d]", k));
+                        if (win_gran0[k*GIDX_W+:GIDX_W] !== m[i].gran0) fail("win_gran0");
+                        if (win_gran1[k*GIDX_W+:GIDX_W] !== m[i].gran1) fail("win_gran1");
+                        if (win_gran1_en[k] !== m[i].gran1_en) fail("win_gran1_en");
+                        if (m[i].unres) cov_bound++;
                     end
                     if (win_wrapped[k] !== m[i].wrapped) begin
                         fail($sformatf("win_wrapped[%0d]", k));
@@ -1117,6 +1165,10 @@ module tb_load_queue_env #(
                 nx[i].fill       = wr[p].fill;
                 nx[i].rpl        = wr[p].rpl;
                 nx[i].wrapped    = wr[p].wrapped || any_wrap;
+                nx[i].bound      = wr[p].bound;
+                nx[i].gran0      = wr[p].gran0;
+                nx[i].gran1      = wr[p].gran1;
+                nx[i].gran1_en   = wr[p].gran1_en;
                 nx[i].pipe       = p;
 
                 // any older entry not executed, the other pipe's write counted
@@ -1372,11 +1424,12 @@ module tb_load_queue_env #(
             LQ_DEPTH, cov_flush, cov_rei, cov_park_same, cov_park_now, cov_wake_after,
             cov_retry_timer);
         $display(
-            "[lq%0d] reordered %0d (ordering-pointer lag %0d) same-cycle pair in order %0d full %0d pred-bypass %0d",
-            LQ_DEPTH, cov_reord, cov_reord_lag, cov_pair_inorder, cov_full, cov_pred_bypass);
+            "[lq%0d] reordered %0d (ordering-pointer lag %0d) same-cycle pair in order %0d full %0d pred-bypass %0d bound %0d",
+            LQ_DEPTH, cov_reord, cov_reord_lag, cov_pair_inorder, cov_full, cov_pred_bypass,
+            cov_bound);
         if ((cov_flush == 0) || (cov_rei == 0) || (cov_park_same == 0) || (cov_wake_after == 0) ||
             (cov_retry_timer == 0) || (cov_pair_inorder == 0) || (cov_reord == 0) ||
-            (cov_full == 0) || (cov_pred_bypass == 0)) begin
+            (cov_full == 0) || (cov_pred_bypass == 0) || (cov_bound == 0)) begin
             fail("a coverage goal was not reached");
         end
         finished = 1'b1;
