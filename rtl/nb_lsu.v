@@ -273,6 +273,10 @@ module nb_lsu #(
     wire [2*EPOCH_W-1:0]         wr_fill;
     wire [2*EPOCH_W-1:0]         wr_rpl;
     wire [1:0]                   wr_wrapped;
+    wire [2*SQ_PTR_W-1:0]        wr_bound;
+    wire [2*`NB_GRAN_IDX_W-1:0]  wr_gran0;
+    wire [2*`NB_GRAN_IDX_W-1:0]  wr_gran1;
+    wire [1:0]                   wr_gran1_en;
 
     // load pipes to store queue and store buffer
     wire [1:0]                   srch_valid;
@@ -587,6 +591,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[0]),
         .srch_unres       (srch_unres[0]),
         .srch_unres_ssit  (srch_unres_ssit[0 +: `NB_SSIT_IDX_W]),
+        .srch_bound       ({SQ_PTR_W{1'b0}}),
         .pred_ptr         (pred_ptr[0 +: SQ_PTR_W]),
         .pred_pending     (pred_pending[0]),
         .sbs_valid        (sbs_valid[0]),
@@ -600,6 +605,7 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
+        .seq_wrap         (1'b0),
         .wr_valid         (wr_valid[0]),
         .wr_idx           (wr_idx[0 +: LQ_IDX_W]),
         .wr_done          (wr_done[0]),
@@ -623,6 +629,10 @@ module nb_lsu #(
         .wr_fill          (wr_fill[0 +: EPOCH_W]),
         .wr_rpl           (wr_rpl[0 +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[0]),
+        .wr_bound         (wr_bound[0 +: SQ_PTR_W]),
+        .wr_gran0         (wr_gran0[0 +: `NB_GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[0 +: `NB_GRAN_IDX_W]),
+        .wr_gran1_en      (wr_gran1_en[0]),
         .fault_valid      (fault_valid[0]),
         .fault_tag        (fault_tag[0 +: `NB_TAG_W]),
         .fault_cause      (fault_cause[0 +: `NB_CAUSE_W]),
@@ -698,6 +708,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[1]),
         .srch_unres       (srch_unres[1]),
         .srch_unres_ssit  (srch_unres_ssit[`NB_SSIT_IDX_W +: `NB_SSIT_IDX_W]),
+        .srch_bound       ({SQ_PTR_W{1'b0}}),
         .pred_ptr         (pred_ptr[SQ_PTR_W +: SQ_PTR_W]),
         .pred_pending     (pred_pending[1]),
         .sbs_valid        (sbs_valid[1]),
@@ -711,6 +722,7 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
+        .seq_wrap         (1'b0),
         .wr_valid         (wr_valid[1]),
         .wr_idx           (wr_idx[LQ_IDX_W +: LQ_IDX_W]),
         .wr_done          (wr_done[1]),
@@ -734,6 +746,10 @@ module nb_lsu #(
         .wr_fill          (wr_fill[EPOCH_W +: EPOCH_W]),
         .wr_rpl           (wr_rpl[EPOCH_W +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[1]),
+        .wr_bound         (wr_bound[SQ_PTR_W +: SQ_PTR_W]),
+        .wr_gran0         (wr_gran0[`NB_GRAN_IDX_W +: `NB_GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[`NB_GRAN_IDX_W +: `NB_GRAN_IDX_W]),
+        .wr_gran1_en      (wr_gran1_en[1]),
         .fault_valid      (fault_valid[1]),
         .fault_tag        (fault_tag[`NB_TAG_W +: `NB_TAG_W]),
         .fault_cause      (fault_cause[`NB_CAUSE_W +: `NB_CAUSE_W]),
@@ -821,6 +837,10 @@ module nb_lsu #(
         .wr_fill        (wr_fill),
         .wr_rpl         (wr_rpl),
         .wr_wrapped     (wr_wrapped),
+        .wr_bound       (wr_bound),
+        .wr_gran0       (wr_gran0),
+        .wr_gran1       (wr_gran1),
+        .wr_gran1_en    (wr_gran1_en),
         .ev_fill_valid  (s_l1ev_fill_valid),
         .ev_fill_mshr   (s_l1ev_fill_mshr),
         .walk_done      (m_tlb_walk_done),
@@ -842,6 +862,14 @@ module nb_lsu #(
         .win_bucket1    (win_bucket1),
         .win_fill       (win_fill),
         .win_rpl        (win_rpl),
+        // The address check reads these once the replay unit takes them.
+        /* verilator lint_off PINCONNECTEMPTY */
+        .win_sq_pos     (),
+        .win_bound      (),
+        .win_gran0      (),
+        .win_gran1      (),
+        .win_gran1_en   (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .det_tag        (det_tag),
         .det_pa         (det_pa),
         .det_pa_hi      (det_pa_hi),
