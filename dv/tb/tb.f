@@ -3,6 +3,7 @@
 +incdir+dv/tb/graph
 syn/models/fakeregfile_128x64.v
 rtl/nb_ram_1r1w.v
+rtl/nb_lsu_gran_hash.v
 rtl/nb_lsu_agu.v
 rtl/nb_lsu_queue_ctrl.v
 rtl/nb_lsu_store_sets.v
