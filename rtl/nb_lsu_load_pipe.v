@@ -114,6 +114,12 @@ module nb_lsu_load_pipe #(
     input wire                           rpl_wrap,
     input wire                           seq_wrap,
 
+    // wake events
+    input wire                walk_done,
+    input wire [SQ_PTR_W-1:0] sq_head_ptr,
+    input wire                sq_data_valid,
+    input wire [SQ_IDX_W-1:0] sq_data_idx,
+
     // L3 entry write
     output wire                      wr_valid,
     output wire [      LQ_IDX_W-1:0] wr_idx,
@@ -468,6 +474,10 @@ module nb_lsu_load_pipe #(
         .fill_wrap      (fill_wrap),
         .rpl_wrap       (rpl_wrap),
         .seq_wrap       (seq_wrap),
+        .walk_done      (walk_done),
+        .sq_head_ptr    (sq_head_ptr),
+        .sq_data_valid  (sq_data_valid),
+        .sq_data_idx    (sq_data_idx),
         .m_ld_wb_valid  (m_ld_wb_valid),
         .m_ld_wb_tag    (m_ld_wb_tag),
         .m_ld_wb_data   (m_ld_wb_data),

@@ -74,6 +74,12 @@ module nb_lsu_load_pipe_merge #(
     input wire                   rpl_wrap,
     input wire                   seq_wrap,
 
+    // wake events
+    input wire                walk_done,
+    input wire [SQ_PTR_W-1:0] sq_head_ptr,
+    input wire                sq_data_valid,
+    input wire [SQ_IDX_W-1:0] sq_data_idx,
+
     // load result port
     output wire                 m_ld_wb_valid,
     output wire [`NB_TAG_W-1:0] m_ld_wb_tag,
@@ -309,6 +315,8 @@ module nb_lsu_load_pipe_merge #(
     reg  [ EPOCH_W-1:0] hold_rpl_reg;
     reg                 hold_wrapped_reg;
     reg  [SQ_PTR_W-1:0] hold_bound_reg;
+    reg                 hold_walk_seen_reg;
+    reg                 hold_store_seen_reg;
 
     wire                l3_hold;
     wire                l3_wrap;
@@ -319,31 +327,56 @@ module nb_lsu_load_pipe_merge #(
     // a half without an unresolved store has no bound
     assign half_bound = srch_unres ? srch_bound : {SQ_PTR_W{1'b0}};
 
+    // The entry is written a cycle after the first half's L3, so an event
+    // that ends the first half's wait in that cycle is kept here and the
+    // entry is woken at once. A later event reaches the entry itself.
+    reg  [SQ_PTR_W-1:0] sq_head_prev_reg;
+    wire                sq_left;
+    wire                half_store_seen;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            sq_head_prev_reg <= {SQ_PTR_W{1'b0}};
+        end else begin
+            sq_head_prev_reg <= sq_head_ptr;
+        end
+    end
+
+    // the store queue head moves by at most one entry a cycle
+    assign sq_left = (sq_head_ptr != sq_head_prev_reg);
+    assign half_store_seen = srch_wait_data ?
+        (sq_data_valid & (sq_data_idx == srch_wait_ptr[SQ_IDX_W-1:0])) :
+        (sq_left & (sq_head_prev_reg == srch_wait_ptr));
+
     assign l3_hold = l3_vld_reg & l3_live_reg & l3_split_reg & ~l3_high_reg;
 
     always @(posedge clk) begin
         if (rst) begin
-            hold_fault_reg    <= 1'b0;
-            hold_tlb_miss_reg <= 1'b0;
-            hold_io_reg       <= 1'b0;
-            hold_wait_reg     <= 1'b0;
-            hold_l1_miss_reg  <= 1'b0;
-            hold_l1_retry_reg <= 1'b0;
-            hold_fwd_reg      <= 1'b0;
-            hold_sb_reg       <= 1'b0;
-            hold_unres_reg    <= 1'b0;
-            hold_wrapped_reg  <= 1'b0;
+            hold_fault_reg      <= 1'b0;
+            hold_tlb_miss_reg   <= 1'b0;
+            hold_io_reg         <= 1'b0;
+            hold_wait_reg       <= 1'b0;
+            hold_l1_miss_reg    <= 1'b0;
+            hold_l1_retry_reg   <= 1'b0;
+            hold_fwd_reg        <= 1'b0;
+            hold_sb_reg         <= 1'b0;
+            hold_unres_reg      <= 1'b0;
+            hold_wrapped_reg    <= 1'b0;
+            hold_walk_seen_reg  <= 1'b0;
+            hold_store_seen_reg <= 1'b0;
         end else if (l3_hold) begin
-            hold_fault_reg    <= l3_fault_reg;
-            hold_tlb_miss_reg <= l3_tlb_miss_reg;
-            hold_io_reg       <= l3_io_reg;
-            hold_wait_reg     <= srch_wait;
-            hold_l1_miss_reg  <= half_l1_miss;
-            hold_l1_retry_reg <= half_l1_retry;
-            hold_fwd_reg      <= srch_fwd;
-            hold_sb_reg       <= half_sb;
-            hold_unres_reg    <= srch_unres;
-            hold_wrapped_reg  <= l3_wrapped_reg | l3_wrap;
+            hold_fault_reg      <= l3_fault_reg;
+            hold_tlb_miss_reg   <= l3_tlb_miss_reg;
+            hold_io_reg         <= l3_io_reg;
+            hold_wait_reg       <= srch_wait;
+            hold_l1_miss_reg    <= half_l1_miss;
+            hold_l1_retry_reg   <= half_l1_retry;
+            hold_fwd_reg        <= srch_fwd;
+            hold_sb_reg         <= half_sb;
+            hold_unres_reg      <= srch_unres;
+            hold_wrapped_reg    <= l3_wrapped_reg | l3_wrap;
+            hold_walk_seen_reg  <= walk_done;
+            hold_store_seen_reg <= srch_wait & half_store_seen;
         end
     end
 
@@ -415,12 +448,10 @@ module nb_lsu_load_pipe_merge #(
     assign final_mshr = (use_hold & hold_l1_miss_reg) ? hold_mshr_reg : m_l1_resp_mshr;
     assign final_l1_retry = half_l1_retry | (use_hold & hold_l1_retry_reg);
 
-    // The pipe sees no wake events, so a wait found only by the first half of
-    // a split may already be over by the entry write. Such an entry is woken
-    // at once and simply retries. The second half's own miss response comes
-    // no earlier than L2, so a walk-done for it still reaches the entry.
-    assign final_tlb_now = use_hold & hold_tlb_miss_reg & ~l3_tlb_miss_reg;
-    assign final_wait_now = ~srch_wait;
+    // A walk-done for the second half's own miss comes after its L2, so it
+    // still reaches the entry.
+    assign final_tlb_now = use_hold & hold_tlb_miss_reg & ~l3_tlb_miss_reg & hold_walk_seen_reg;
+    assign final_wait_now = ~srch_wait & hold_store_seen_reg;
 
     assign final_park      = final_tlb | final_head | final_pred | final_wait | final_l1_miss | final_l1_retry;
     assign final_complete = ~final_fault & ~final_park;

@@ -95,6 +95,10 @@ module tb_load_pipe #(
     logic                  fill_wrap;
     logic                  rpl_wrap;
     logic                  seq_wrap;
+    logic                  walk_done;
+    logic [  SQ_PTR_W-1:0] sq_head_ptr;
+    logic                  sq_data_valid;
+    logic [  SQ_PTR_W-2:0] sq_data_idx;
     logic                  wr_valid;
     logic [  LQ_IDX_W-1:0] wr_idx;
     logic                  wr_done;
@@ -213,6 +217,10 @@ module tb_load_pipe #(
         .fill_wrap       (fill_wrap),
         .rpl_wrap        (rpl_wrap),
         .seq_wrap        (seq_wrap),
+        .walk_done       (walk_done),
+        .sq_head_ptr     (sq_head_ptr),
+        .sq_data_valid   (sq_data_valid),
+        .sq_data_idx     (sq_data_idx),
         .wr_valid        (wr_valid),
         .wr_idx          (wr_idx),
         .wr_done         (wr_done),
@@ -278,6 +286,8 @@ module tb_load_pipe #(
         int        exp_id;
         bit        exp_wdata;
         bit        exp_now;
+        int        now_kind;
+        int        now_id;
         bit [63:0] exp_value;
         bit        exp_io;
         bit        exp_fwd;
@@ -326,6 +336,8 @@ module tb_load_pipe #(
     int          st_park       [       8];
     int          st_flush_stage[       5];
     int          st_now;
+    int          st_split_now;
+    int          st_split_park;
     int          st_reissue;
     int          st_bound;
     int          st_bound_first;
@@ -582,11 +594,13 @@ module tb_load_pipe #(
         x.exp_id       = 0;
         x.exp_wdata    = 0;
         x.exp_now      = 0;
+        x.now_kind     = NOW_NONE;
+        x.now_id       = 0;
         if (x.exp_fault) begin
             x.exp_wake = `NB_WAKE_NONE;
         end else if (half_tlb_miss[0] || (x.split && half_tlb_miss[1])) begin
             x.exp_wake = `NB_WAKE_TLB;
-            x.exp_now  = x.split && half_tlb_miss[0] && !half_tlb_miss[1];
+            if (x.split && half_tlb_miss[0] && !half_tlb_miss[1]) x.now_kind = NOW_WALK;
         end else if (lr || x.exp_io) begin
             x.exp_wake = `NB_WAKE_HEAD;
         end else if (pred) begin
@@ -600,7 +614,8 @@ module tb_load_pipe #(
             end else begin
                 x.exp_id    = half_wait_ptr[0];
                 x.exp_wdata = half_wait_data[0];
-                x.exp_now   = x.split;
+                x.now_kind  = !x.split ? NOW_NONE : half_wait_data[0] ? NOW_DATA : NOW_LEFT;
+                x.now_id    = half_wait_ptr[0];
             end
         end else if (half_l1_miss[0] || (x.split && half_l1_miss[1])) begin
             x.exp_wake = `NB_WAKE_L1_MISS;
@@ -626,6 +641,61 @@ module tb_load_pipe #(
     bit               h_fwrap     [HIST];
     bit               h_rwrap     [HIST];
     bit               h_qwrap     [HIST];
+    bit               h_walk      [HIST];
+    bit               h_left_v    [HIST];
+    bit [SQ_PTR_W-1:0] h_left_ptr [HIST];
+    bit               h_data_v    [HIST];
+    int               h_data_idx  [HIST];
+
+    // wake events: rates, and one event planned against the next load
+    localparam int NOW_NONE = 0;
+    localparam int NOW_WALK = 1;
+    localparam int NOW_LEFT = 2;
+    localparam int NOW_DATA = 3;
+    int               ev_rate;
+    int               sq_head;
+    bit [SQ_PTR_W-1:0] head_prev;
+    int               plan_kind;
+    int               plan_delay;
+    int               plan_id;
+    int               plan_at;
+    int               plan_ev;
+    int               plan_ev_id;
+
+    task automatic drive_events();
+        int s;
+        s = cyc % HIST;
+        walk_done     = 0;
+        sq_data_valid = 0;
+        sq_data_idx   = $urandom;
+        if (!rst && ev_rate > 0) begin
+            walk_done = ($urandom % 100) < ev_rate;
+            if (($urandom % 100) < 3 * ev_rate) sq_head = (sq_head + 1) % (2 * SQ_DEPTH);
+            if (($urandom % 100) < 2 * ev_rate) begin
+                sq_data_valid = 1;
+                sq_data_idx = (stores.size() > 0) ? stores[$urandom%stores.size()].ptr : $urandom;
+            end
+        end
+        if (plan_ev == NOW_LEFT && cyc == plan_at - 1) sq_head = plan_ev_id;
+        if (cyc == plan_at) begin
+            case (plan_ev)
+                NOW_WALK: walk_done = 1;
+                NOW_LEFT: sq_head = (plan_ev_id + 1) % (2 * SQ_DEPTH);
+                NOW_DATA: begin
+                    sq_data_valid = 1;
+                    sq_data_idx   = plan_ev_id % SQ_DEPTH;
+                end
+                default: ;
+            endcase
+        end
+        sq_head_ptr   = sq_head;
+        h_walk[s]     = walk_done;
+        h_left_v[s]   = (sq_head_ptr != head_prev);
+        h_left_ptr[s] = head_prev;
+        h_data_v[s]   = sq_data_valid;
+        h_data_idx[s] = sq_data_idx;
+        head_prev     = rst ? 0 : sq_head_ptr;
+    endtask
     int               wrap_rate;
     int               wrap_at;
     int               wrap_kind;
@@ -908,6 +978,12 @@ module tb_load_pipe #(
         x.flushed    = 0;
         x.flush_at   = 0;
         lq[e].va     = va;
+        if (plan_kind != NOW_NONE) begin
+            plan_ev    = plan_kind;
+            plan_at    = cyc + plan_delay;
+            plan_ev_id = plan_id;
+            plan_kind  = NOW_NONE;
+        end
         if (late_store >= 0) begin
             stores[late_store].resolve_at = cyc + late_delay;
             late_store = -1;
@@ -1096,6 +1172,22 @@ module tb_load_pipe #(
             error($sformatf("load %h: wake id %0d expected %0d", x.tag, wr_wake_id, x.exp_id));
         if (!done && x.exp_wake == `NB_WAKE_STORE && wr_wake_data !== x.exp_wdata)
             error($sformatf("load %h: wake data %b expected %b", x.tag, wr_wake_data, x.exp_wdata));
+        // a first-half wait ends at once only on an event in its own L3 cycle
+        begin
+            int s;
+            s = (x.t0 + 3) % HIST;
+            case (x.now_kind)
+                NOW_WALK: x.exp_now = h_walk[s];
+                NOW_LEFT: x.exp_now = h_left_v[s] && (h_left_ptr[s] == SQ_PTR_W'(x.now_id));
+                NOW_DATA: x.exp_now = h_data_v[s] && (h_data_idx[s] == (x.now_id % SQ_DEPTH));
+                default:  x.exp_now = 0;
+            endcase
+        end
+        if (!done && (x.exp_wake == `NB_WAKE_STORE || x.exp_wake == `NB_WAKE_TLB) &&
+            x.now_kind != NOW_NONE) begin
+            if (x.exp_now) st_split_now++;
+            else st_split_park++;
+        end
         if (!done && (x.exp_wake == `NB_WAKE_STORE || x.exp_wake == `NB_WAKE_TLB) && wr_wake_now !== x.exp_now)
             error($sformatf("load %h: wake now %b expected %b", x.tag, wr_wake_now, x.exp_now));
         if (wr_va !== x.va || wr_split !== x.split)
@@ -1245,6 +1337,7 @@ module tb_load_pipe #(
         #1;
         rst = rst_next;
         drive_epochs();
+        drive_events();
         drive_responses();
         drive_stimulus();
         #1;
@@ -1284,6 +1377,11 @@ module tb_load_pipe #(
         wrap_at    = -1;
         flush_rate = 0;
         late_store = -1;
+        ev_rate    = 0;
+        plan_kind  = NOW_NONE;
+        plan_ev    = NOW_NONE;
+        plan_at    = -1;
+        sq_head    = 100;
     endtask
 
     task automatic load(bit [63:0] va, int size, bit sign_ext, bit [2:0] op = `NB_OP_LOAD,
@@ -1337,6 +1435,8 @@ module tb_load_pipe #(
         st_wrapped = 0;
         st_nowrap  = 0;
         st_now     = 0;
+        st_split_now  = 0;
+        st_split_park = 0;
         st_reissue = 0;
         st_bound   = 0;
         st_gran1   = 0;
@@ -1532,7 +1632,7 @@ module tb_load_pipe #(
         expect_stat("park: L1 miss", st_park[`NB_WAKE_L1_MISS], 2);
         expect_stat("park: L1 retry", st_park[`NB_WAKE_L1_RETRY], 1);
         expect_stat("park: faults", st_fault, 6);
-        expect_stat("park: wake at once", st_now, 2);
+        expect_stat("park: first half parked", st_split_park, 2);
 
         // re-issue once the conditions clear
         reset_stats();
@@ -1688,6 +1788,32 @@ module tb_load_pipe #(
         expect_stat("bound: second granule", st_gran1, 6);
     endtask
 
+    // The first half of a split waits on a store or misses the DTLB, and the
+    // event that ends the wait comes in that half's L3 cycle, a cycle later
+    // (the entry sees it itself), or not at all.
+    task automatic t_split_wake();
+        reset_stats();
+        clear_env();
+        tlb_miss[PAGE_C[63:12]] = 1;
+        for (int kind = NOW_WALK; kind <= NOW_DATA; kind++) begin
+            for (int d = 2; d <= 5; d++) begin
+                drain();
+                stores.delete();
+                if (kind == NOW_DATA) add_store(6, map_pa(PAGE_A + 64'h13c), 4, 1, 0);
+                else add_store(6, map_pa(PAGE_A + 64'h13e), 2);
+                plan_kind  = kind;
+                plan_delay = d;
+                plan_id    = 6;
+                if (kind == NOW_WALK) load(PAGE_C + 64'hffd, 3, 0);
+                else load(PAGE_A + 64'h13c, 3, 0, `NB_OP_LOAD, 40);
+                drain();
+            end
+        end
+        report("split wake");
+        expect_stat("split wake: woken at once", st_split_now, 3);
+        expect_stat("split wake: parked", st_split_park, 9);
+    endtask
+
     // reset with a load in every stage, then a re-issue in the first cycle
     // after it and a new issue as soon as ready rises
     task automatic t_reset();
@@ -1718,6 +1844,7 @@ module tb_load_pipe #(
             clear_env();
             wrap_rate  = 2;
             flush_rate = 15;
+            ev_rate    = 10;
             foreach (pages[i]) begin
                 int r;
                 r = $urandom % 10;
@@ -1799,6 +1926,7 @@ module tb_load_pipe #(
         next_lq     = 0;
         flush_cycle = -1;
         rst_prev    = 1;
+        head_prev   = 0;
         tlb_q_v     = 0;
         l1_q1_v     = 0;
         l1_q2_v     = 0;
@@ -1828,6 +1956,7 @@ module tb_load_pipe #(
         t_wrap();
         t_reset();
         t_bound();
+        t_split_wake();
         t_random(2000);
 
         if (errors == 0) $display("PASS tb_load_pipe");
