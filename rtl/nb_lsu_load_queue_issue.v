@@ -255,6 +255,9 @@ module nb_lsu_load_queue_issue #(
     reg [  LQ_DEPTH-1:0] woken_vec      [0:1];
     reg [  LQ_DEPTH-1:0] woken_upper    [0:1];
     reg [  LQ_DEPTH-1:0] pick_pool      [0:1];
+    reg [  LQ_DEPTH-1:0] ahead_of_held  [0:1];
+    reg [           1:0] held_upper;
+    reg [           1:0] pick_older;
     reg [  LQ_DEPTH-1:0] pick_hot       [0:1];
     reg [           1:0] pick_any;
     reg [           1:0] pick_load;
@@ -297,6 +300,17 @@ module nb_lsu_load_queue_issue #(
             pick_hot[p]    = pick_pool[p] & (~pick_pool[p] + {{(LQ_DEPTH - 1) {1'b0}}, 1'b1});
             pick_any[p]    = |woken_vec[p];
 
+            // An offer the pipe has not taken gives way to an older woken
+            // entry, found from the held index alone so the pick stays off
+            // this path.
+            held_upper[p]  = (rei_idx_reg[p] >= head_ptr[LQ_IDX_W-1:0]);
+            for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+                ahead_of_held[p][i] = (from_head[i] && !held_upper[p]) ||
+                                     ((from_head[i] == held_upper[p]) &&
+                                      (i[LQ_IDX_W-1:0] < rei_idx_reg[p]));
+            end
+            pick_older[p]  = rei_valid_reg[p] && (|(woken_vec[p] & ahead_of_held[p]));
+
             // one-hot payload read
             pick_idx[p]    = {LQ_IDX_W{1'b0}};
             pick_tag[p]    = {`NB_TAG_W{1'b0}};
@@ -319,7 +333,8 @@ module nb_lsu_load_queue_issue #(
 
             // Nothing is picked in a flush cycle, because the pick is not
             // checked against the flush tag.
-            pick_load[p] = !flush_valid && pick_any[p] && (!rei_valid_reg[p] || rei_take[p]);
+            pick_load[p] = !flush_valid && pick_any[p] &&
+                           (!rei_valid_reg[p] || rei_take[p] || pick_older[p]);
             if (pick_load[p]) begin
                 rei_valid_next[p] = 1'b1;
             end else if (rei_take[p] || rei_gone[p]) begin

@@ -427,6 +427,7 @@ module tb_load_queue_env #(
     int            cov_full;
     int            cov_pred_bypass;
     int            cov_bound;
+    int            cov_rei_older;
 
     // ========================================================================
     // Pointer and age functions
@@ -474,6 +475,10 @@ module tb_load_queue_env #(
 
     function automatic int count();
         return ptr_dist(m_tail, m_head);
+    endfunction
+
+    function automatic int offset(int i);
+        return (i - (m_head % LQ_DEPTH) + LQ_DEPTH) % LQ_DEPTH;
     endfunction
 
     function automatic int at(int offset);
@@ -1076,6 +1081,7 @@ module tb_load_queue_env #(
         bit     take      [       2];
         int     took_idx  [       2];
         int     pick      [       2];
+        bit     older     [       2];
         int     keep;
         int     new_tail;
 
@@ -1123,12 +1129,16 @@ module tb_load_queue_env #(
                 end
             end
             took_idx[p] = m_rei_idx[p];
+            // an offer not taken gives way to an older woken entry
+            older[p] = m_rei_valid[p] && !take[p] && (pick[p] >= 0) &&
+                       (offset(pick[p]) < offset(m_rei_idx[p]));
+            if (older[p] && !flush_valid) cov_rei_older++;
             if (take[p]) begin
                 nx[m_rei_idx[p]].exe     = EXE_PEND;
                 nx[m_rei_idx[p]].in_pipe = 1'b1;
                 cov_rei++;
             end
-            if (!flush_valid && (pick[p] >= 0) && (!m_rei_valid[p] || take[p])) begin
+            if (!flush_valid && (pick[p] >= 0) && (!m_rei_valid[p] || take[p] || older[p])) begin
                 m_rei_valid[p] = 1'b1;
                 m_rei_idx[p]   = pick[p];
             end else if (take[p] || gone) begin
@@ -1427,9 +1437,11 @@ module tb_load_queue_env #(
             "[lq%0d] reordered %0d (ordering-pointer lag %0d) same-cycle pair in order %0d full %0d pred-bypass %0d bound %0d",
             LQ_DEPTH, cov_reord, cov_reord_lag, cov_pair_inorder, cov_full, cov_pred_bypass,
             cov_bound);
+        $display("[lq%0d] re-issue offers replaced by an older entry %0d", LQ_DEPTH, cov_rei_older);
         if ((cov_flush == 0) || (cov_rei == 0) || (cov_park_same == 0) || (cov_wake_after == 0) ||
             (cov_retry_timer == 0) || (cov_pair_inorder == 0) || (cov_reord == 0) ||
-            (cov_full == 0) || (cov_pred_bypass == 0) || (cov_bound == 0)) begin
+            (cov_full == 0) || (cov_pred_bypass == 0) || (cov_bound == 0) ||
+            (cov_rei_older == 0)) begin
             fail("a coverage goal was not reached");
         end
         finished = 1'b1;
