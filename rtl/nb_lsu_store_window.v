@@ -1,0 +1,304 @@
+// ============================================================================
+// nb_lsu_store_window.v : store numbering, granule table and window check
+// ============================================================================
+`include "nb_lsu_defs.vh"
+
+module nb_lsu_store_window #(
+    parameter LQ_DEPTH   = 96,
+    parameter SQ_DEPTH   = 64,
+    parameter SEQ_W      = `NB_SEQ_W,
+    parameter GRAN_IDX_W = `NB_GRAN_IDX_W,
+    parameter LQ_IDX_W   = $clog2(LQ_DEPTH),
+    parameter SQ_IDX_W   = $clog2(SQ_DEPTH),
+    parameter LQ_PTR_W   = LQ_IDX_W + 1,
+    parameter SQ_PTR_W   = SQ_IDX_W + 1
+) (
+    input wire clk,
+    input wire rst,
+
+    // store queue drain
+    input  wire                      drain,
+    input  wire                      drn_fire,
+    input  wire                      drn_writes,
+    input  wire [    `NB_LINE_W-1:0] drn_line,
+    input  wire [`NB_LINE_BYTES-1:0] drn_mask,
+    output wire                      seq_wrap,
+
+    // pointers and flush
+    input wire [LQ_PTR_W-1:0] rpl_ptr,
+    input wire [SQ_PTR_W-1:0] sq_head_ptr,
+    input wire                flush_valid,
+
+    // window at the read pointer
+    input wire [             3:0] win_ready,
+    input wire [  4*SQ_PTR_W-1:0] win_sq_pos,
+    input wire [  4*SQ_PTR_W-1:0] win_bound,
+    input wire [4*GRAN_IDX_W-1:0] win_gran0,
+    input wire [4*GRAN_IDX_W-1:0] win_gran1,
+    input wire [             3:0] win_gran1_en,
+
+    // check result per window entry
+    output wire [3:0] chk_valid,
+    output wire [3:0] chk_hit
+);
+
+    // ========================================================================
+    // Local parameters
+    // ========================================================================
+    localparam GRAN_ENTRIES = 1 << GRAN_IDX_W;
+    localparam GRANS_PER_LINE = `NB_LINE_BYTES / 8;
+    localparam GRAN_OFF_W = $clog2(GRANS_PER_LINE);
+
+    localparam [SEQ_W-1:0] SEQ_ONE = 1;
+    localparam [SEQ_W-1:0] SEQ_LAST = {SEQ_W{1'b1}};
+    localparam [LQ_IDX_W:0] LQ_SIZE = LQ_DEPTH[LQ_IDX_W:0];
+
+    // Entries from b up to a, for a no more than one queue ahead of b
+    function [LQ_IDX_W:0] lq_dist;
+        input [LQ_PTR_W-1:0] a;
+        input [LQ_PTR_W-1:0] b;
+        begin
+            if (a[LQ_IDX_W] == b[LQ_IDX_W]) begin
+                lq_dist = {1'b0, a[LQ_IDX_W-1:0]} - {1'b0, b[LQ_IDX_W-1:0]};
+            end else begin
+                lq_dist = {1'b0, a[LQ_IDX_W-1:0]} + LQ_SIZE - {1'b0, b[LQ_IDX_W-1:0]};
+            end
+        end
+    endfunction
+
+    // ========================================================================
+    // Store sequence counter
+    // ========================================================================
+    reg  [SEQ_W-1:0] seq_reg;
+    reg  [SEQ_W-1:0] seq_last_reg;
+    wire             live;
+
+    assign live     = !rst;
+    assign seq_wrap = live && drain && (seq_reg == SEQ_LAST);
+
+    // seq_last_reg tracks seq_reg - 1 so the window compare needs no adder
+    always @(posedge clk) begin
+        if (rst) begin
+            seq_reg      <= {SEQ_W{1'b0}};
+            seq_last_reg <= SEQ_LAST;
+        end else if (drain) begin
+            seq_reg      <= seq_reg + SEQ_ONE;
+            seq_last_reg <= seq_reg;
+        end
+    end
+
+    // ========================================================================
+    // Granules written by a drain pass
+    // ========================================================================
+    reg  [GRANS_PER_LINE-1:0] gran_written;
+    reg  [    GRAN_OFF_W-1:0] gran_first;
+    reg  [    GRAN_OFF_W-1:0] gran_last;
+    wire [    `NB_GRAN_W-1:0] wr_gran_a;
+    wire [    `NB_GRAN_W-1:0] wr_gran_b;
+    wire [    GRAN_IDX_W-1:0] wr_idx_a;
+    wire [    GRAN_IDX_W-1:0] wr_idx_b;
+    wire                      wr_en;
+
+    // A single store touches at most two neighbouring granules of its line
+    always @(*) begin : b_granules
+        integer g;
+
+        gran_first = {GRAN_OFF_W{1'b0}};
+        gran_last  = {GRAN_OFF_W{1'b0}};
+        for (g = 0; g < GRANS_PER_LINE; g = g + 1) begin
+            gran_written[g] = |drn_mask[g*8+:8];
+        end
+        for (g = GRANS_PER_LINE - 1; g >= 0; g = g - 1) begin
+            if (gran_written[g]) begin
+                gran_first = g[GRAN_OFF_W-1:0];
+            end
+        end
+        for (g = 0; g < GRANS_PER_LINE; g = g + 1) begin
+            if (gran_written[g]) begin
+                gran_last = g[GRAN_OFF_W-1:0];
+            end
+        end
+    end
+
+    assign wr_gran_a = {drn_line, gran_first};
+    assign wr_gran_b = {drn_line, gran_last};
+    assign wr_en     = live && drn_fire && drn_writes && (|gran_written);
+
+    nb_lsu_gran_hash #(
+        .IDX_W(GRAN_IDX_W)
+    ) u_hash_a (
+        .gran(wr_gran_a),
+        .idx (wr_idx_a)
+    );
+
+    nb_lsu_gran_hash #(
+        .IDX_W(GRAN_IDX_W)
+    ) u_hash_b (
+        .gran(wr_gran_b),
+        .idx (wr_idx_b)
+    );
+
+    // ========================================================================
+    // Granule table
+    // ========================================================================
+    reg [GRAN_ENTRIES-1:0] tbl_valid_reg;
+    reg [       SEQ_W-1:0] tbl_num_reg   [0:GRAN_ENTRIES-1];
+
+    // Both granules of a pass take the same number, so two writes that hash
+    // to one entry never disagree. The wrap clear wins over a write.
+    genvar e;
+    generate
+        for (e = 0; e < GRAN_ENTRIES; e = e + 1) begin : g_entry
+            localparam [GRAN_IDX_W-1:0] INDEX = e;
+
+            wire write_here;
+
+            assign write_here = wr_en && ((wr_idx_a == INDEX) || (wr_idx_b == INDEX));
+
+            always @(posedge clk) begin
+                if (rst || seq_wrap) begin
+                    tbl_valid_reg[e] <= 1'b0;
+                end else if (write_here) begin
+                    tbl_valid_reg[e] <= 1'b1;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (write_here) begin
+                    tbl_num_reg[e] <= seq_reg;
+                end
+            end
+        end
+    endgenerate
+
+    // ========================================================================
+    // Window capture
+    // ========================================================================
+    // The lookup is split over two registered stages because the window mux
+    // of the load queue, a 256-entry table read and the number compare do not
+    // fit one 2,778 ps cycle in series. The window is captured a cycle before
+    // the table is read, and the table is read only once the store queue head
+    // has reached the load's position, so every older store has already
+    // written it. No younger store can leave before the load commits, so the
+    // table and the counter hold still until the decision a cycle later.
+    reg [             3:0] cap_valid_reg;
+    reg [    LQ_PTR_W-1:0] cap_ptr_reg;
+    reg [  4*SQ_PTR_W-1:0] cap_sq_pos_reg;
+    reg [  4*SQ_PTR_W-1:0] cap_bound_reg;
+    reg [4*GRAN_IDX_W-1:0] cap_gran0_reg;
+    reg [4*GRAN_IDX_W-1:0] cap_gran1_reg;
+    reg [             3:0] cap_gran1_en_reg;
+
+    always @(posedge clk) begin
+        if (rst || flush_valid) begin
+            cap_valid_reg <= 4'b0000;
+        end else begin
+            cap_valid_reg <= win_ready;
+        end
+    end
+
+    always @(posedge clk) begin
+        cap_ptr_reg      <= rpl_ptr;
+        cap_sq_pos_reg   <= win_sq_pos;
+        cap_bound_reg    <= win_bound;
+        cap_gran0_reg    <= win_gran0;
+        cap_gran1_reg    <= win_gran1;
+        cap_gran1_en_reg <= win_gran1_en;
+    end
+
+    // ========================================================================
+    // Table read and number compare
+    // ========================================================================
+    reg  [         3:0] look_valid_reg;
+    reg  [         3:0] look_hit_reg;
+    reg  [LQ_PTR_W-1:0] look_ptr_reg;
+    wire [         3:0] look_ready;
+    wire [         3:0] look_hit;
+
+    // A number n is inside the bound when 1 <= seq - n <= d, taken as
+    // n in [seq - d, seq - 1] on the circle of numbers, which needs two
+    // comparators after the table read instead of a subtract and a compare.
+    genvar s;
+    generate
+        for (s = 0; s < 4; s = s + 1) begin : g_look
+            wire [  SQ_PTR_W-1:0] bound;
+            wire [     SEQ_W-1:0] base;
+            wire                  no_wrap;
+            wire [GRAN_IDX_W-1:0] idx0;
+            wire [GRAN_IDX_W-1:0] idx1;
+            wire [     SEQ_W-1:0] num0;
+            wire [     SEQ_W-1:0] num1;
+            wire                  in0;
+            wire                  in1;
+
+            assign bound = cap_bound_reg[s*SQ_PTR_W+:SQ_PTR_W];
+            assign base = seq_reg - {{(SEQ_W - SQ_PTR_W) {1'b0}}, bound};
+            assign no_wrap = (base <= seq_last_reg);
+            assign idx0 = cap_gran0_reg[s*GRAN_IDX_W+:GRAN_IDX_W];
+            assign idx1 = cap_gran1_reg[s*GRAN_IDX_W+:GRAN_IDX_W];
+            assign num0 = tbl_num_reg[idx0];
+            assign num1 = tbl_num_reg[idx1];
+
+            assign in0 = tbl_valid_reg[idx0] &&
+                         (no_wrap ? ((num0 >= base) && (num0 <= seq_last_reg)) :
+                                    ((num0 >= base) || (num0 <= seq_last_reg)));
+            assign in1 = cap_gran1_en_reg[s] && tbl_valid_reg[idx1] &&
+                         (no_wrap ? ((num1 >= base) && (num1 <= seq_last_reg)) :
+                                    ((num1 >= base) || (num1 <= seq_last_reg)));
+
+            assign look_ready[s] = cap_valid_reg[s] &&
+                                   (sq_head_ptr == cap_sq_pos_reg[s*SQ_PTR_W+:SQ_PTR_W]);
+            assign look_hit[s] = (bound != {SQ_PTR_W{1'b0}}) && (in0 || in1);
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (rst || flush_valid) begin
+            look_valid_reg <= 4'b0000;
+        end else begin
+            look_valid_reg <= look_ready;
+        end
+    end
+
+    always @(posedge clk) begin
+        look_hit_reg <= look_hit;
+        look_ptr_reg <= cap_ptr_reg;
+    end
+
+    // ========================================================================
+    // Alignment to the current read pointer
+    // ========================================================================
+    // The read pointer may have moved on by up to four entries a cycle since
+    // the capture, so window entry w takes the result looked up at slot
+    // w + shift. A pointer pulled back reads as a shift of at least four.
+    wire [LQ_IDX_W:0] shift;
+
+    assign shift = lq_dist(rpl_ptr, look_ptr_reg);
+
+    genvar w;
+    generate
+        for (w = 0; w < 4; w = w + 1) begin : g_align
+            localparam [LQ_IDX_W:0] SLOT = w;
+
+            reg slot_valid;
+            reg slot_hit;
+
+            always @(*) begin : b_select
+                integer j;
+
+                slot_valid = 1'b0;
+                slot_hit   = 1'b0;
+                for (j = w; j < 4; j = j + 1) begin
+                    if (shift + SLOT == j[LQ_IDX_W:0]) begin
+                        slot_valid = look_valid_reg[j];
+                        slot_hit   = look_hit_reg[j];
+                    end
+                end
+            end
+
+            assign chk_valid[w] = slot_valid;
+            assign chk_hit[w]   = slot_hit;
+        end
+    endgenerate
+
+endmodule
