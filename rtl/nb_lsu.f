@@ -19,6 +19,7 @@ rtl/nb_lsu_store_queue.v
 rtl/nb_lsu_sq_address_pipe.v
 rtl/nb_lsu_sq_search.v
 rtl/nb_lsu_replay_filter.v
+rtl/nb_lsu_store_window.v
 rtl/nb_lsu_replay_cmp.v
 rtl/nb_lsu_replay.v
 rtl/nb_lsu_head_ops.v

@@ -4,19 +4,22 @@
 `include "nb_lsu_defs.vh"
 
 module nb_lsu_replay #(
-    parameter LQ_DEPTH = 96,
-    parameter SQ_DEPTH = 64,
-    parameter EPOCH_W  = `NB_EPOCH_W,
-    parameter LQ_IDX_W = $clog2(LQ_DEPTH),
-    parameter SQ_IDX_W = $clog2(SQ_DEPTH),
-    parameter LQ_PTR_W = LQ_IDX_W + 1,
-    parameter SQ_PTR_W = SQ_IDX_W + 1
+    parameter LQ_DEPTH   = 96,
+    parameter SQ_DEPTH   = 64,
+    parameter EPOCH_W    = `NB_EPOCH_W,
+    parameter SEQ_W      = `NB_SEQ_W,
+    parameter GRAN_IDX_W = `NB_GRAN_IDX_W,
+    parameter LQ_IDX_W   = $clog2(LQ_DEPTH),
+    parameter SQ_IDX_W   = $clog2(SQ_DEPTH),
+    parameter LQ_PTR_W   = LQ_IDX_W + 1,
+    parameter SQ_PTR_W   = SQ_IDX_W + 1
 ) (
     input wire clk,
     input wire rst,
 
     // configuration
     input wire [`NB_FILTER_W-1:0] filter,
+    input wire                    achk_en,
 
     // L1D event port
     input wire                  s_ev_inv_valid,
@@ -32,6 +35,14 @@ module nb_lsu_replay #(
     output wire                           fill_wrap,
     output wire                           rpl_wrap,
     output wire                           any_wrap,
+
+    // store queue drain, for the store numbers and the granule table
+    input  wire                      drain,
+    input  wire                      drn_fire,
+    input  wire                      drn_writes,
+    input  wire [    `NB_LINE_W-1:0] drn_line,
+    input  wire [`NB_LINE_BYTES-1:0] drn_mask,
+    output wire                      seq_wrap,
 
     // pointers, commit and flush
     input  wire [ LQ_PTR_W-1:0] lq_head_ptr,
@@ -58,6 +69,11 @@ module nb_lsu_replay #(
     input wire [4*`NB_BUCKET_W-1:0] win_bucket1,
     input wire [     4*EPOCH_W-1:0] win_fill,
     input wire [     4*EPOCH_W-1:0] win_rpl,
+    input wire [    4*SQ_PTR_W-1:0] win_sq_pos,
+    input wire [    4*SQ_PTR_W-1:0] win_bound,
+    input wire [  4*GRAN_IDX_W-1:0] win_gran0,
+    input wire [  4*GRAN_IDX_W-1:0] win_gran1,
+    input wire [               3:0] win_gran1_en,
 
     // detail of the entry at rpl_ptr
     input wire [     `NB_TAG_W-1:0] det_tag,
@@ -120,11 +136,14 @@ module nb_lsu_replay #(
     output wire [`NB_SSIT_IDX_W-1:0] train_store_ssit,
 
     // counters
-    output wire cnt_replay,
-    output wire cnt_squash_unres,
-    output wire cnt_squash_epoch,
-    output wire cnt_squash_both,
-    output wire cnt_squash_other
+    output wire       cnt_replay,
+    output wire       cnt_squash_unres,
+    output wire       cnt_squash_epoch,
+    output wire       cnt_squash_both,
+    output wire       cnt_squash_other,
+    output wire       cnt_replay_unres,
+    output wire       cnt_replay_epoch,
+    output wire [2:0] cnt_check_saved
 );
 
     // ========================================================================
@@ -143,7 +162,8 @@ module nb_lsu_replay #(
     localparam F_SSIT = F_UNRES_SSIT + SSIT_W;
     localparam F_BUCKET1 = F_SSIT + SSIT_W;
     localparam F_BUCKET0 = F_BUCKET1 + BUCKET_W;
-    localparam F_UNRES = F_BUCKET0 + BUCKET_W;
+    localparam F_SAVED = F_BUCKET0 + BUCKET_W;
+    localparam F_UNRES = F_SAVED + 1;
     localparam F_REORD = F_UNRES + 1;
     localparam F_NOCHECK = F_REORD + 1;
     localparam F_SPLIT = F_NOCHECK + 1;
@@ -198,6 +218,11 @@ module nb_lsu_replay #(
     wire                fill_changed;
     wire                older_replayed;
     wire [         3:0] need_replay;
+    wire [         3:0] undecided;
+    wire                first_unres;
+    wire [         3:0] check_saved;
+    wire [         3:0] chk_valid;
+    wire [         3:0] chk_hit;
     wire                rpl_issue;
     wire                rpl_taken;
     wire                rpl_pending;
@@ -212,6 +237,7 @@ module nb_lsu_replay #(
         .clk            (clk),
         .rst            (rst),
         .filter         (filter),
+        .achk_en        (achk_en),
         .s_ev_inv_valid (s_ev_inv_valid),
         .s_ev_inv_line  (s_ev_inv_line),
         .s_ev_fill_valid(s_ev_fill_valid),
@@ -235,10 +261,15 @@ module nb_lsu_replay #(
         .win_bucket1    (win_bucket1),
         .win_fill       (win_fill),
         .win_rpl        (win_rpl),
+        .chk_valid      (chk_valid),
+        .chk_hit        (chk_hit),
         .snoop_changed  (snoop_changed),
         .fill_changed   (fill_changed),
         .older_replayed (older_replayed),
-        .need_replay    (need_replay)
+        .need_replay    (need_replay),
+        .undecided      (undecided),
+        .first_unres    (first_unres),
+        .check_saved    (check_saved)
     );
 
     // ========================================================================
@@ -408,9 +439,41 @@ module nb_lsu_replay #(
     generate
         for (w = 0; w < 4; w = w + 1) begin : g_win
             assign entry_ready[w] = win_valid[w] && win_done[w] && (rd_avail > w);
-            assign entry_pass[w]  = entry_ready[w] && (win_nocheck[w] || !need_replay[w]);
+            assign entry_pass[w]  = entry_ready[w] && (win_nocheck[w] || (!undecided[w] && !need_replay[w]));
         end
     endgenerate
+
+    // Address check of the unresolved flag
+    nb_lsu_store_window #(
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .SEQ_W     (SEQ_W),
+        .GRAN_IDX_W(GRAN_IDX_W),
+        .LQ_IDX_W  (LQ_IDX_W),
+        .SQ_IDX_W  (SQ_IDX_W),
+        .LQ_PTR_W  (LQ_PTR_W),
+        .SQ_PTR_W  (SQ_PTR_W)
+    ) u_store_window (
+        .clk         (clk),
+        .rst         (rst),
+        .drain       (drain),
+        .drn_fire    (drn_fire),
+        .drn_writes  (drn_writes),
+        .drn_line    (drn_line),
+        .drn_mask    (drn_mask),
+        .seq_wrap    (seq_wrap),
+        .rpl_ptr     (rpl_ptr),
+        .sq_head_ptr (sq_head_ptr),
+        .flush_valid (flush_valid),
+        .win_ready   (entry_ready),
+        .win_sq_pos  (win_sq_pos),
+        .win_bound   (win_bound),
+        .win_gran0   (win_gran0),
+        .win_gran1   (win_gran1),
+        .win_gran1_en(win_gran1_en),
+        .chk_valid   (chk_valid),
+        .chk_hit     (chk_hit)
+    );
 
     // Loads pass straight from the window while nothing is in flight
     assign busy = rq_valid_reg || s1_valid_reg || s2_valid_reg || s3_valid_reg;
@@ -424,7 +487,8 @@ module nb_lsu_replay #(
     assign sq_clear = (sq_head_ptr == det_sq_pos);
 
     assign r0_ok   = live && !flush_valid && !wait_flush_reg && !late_valid_reg &&
-                     (hold_reg == 2'b00) && rq_free && entry_ready[0];
+                     (hold_reg == 2'b00) && rq_free && entry_ready[0] &&
+                     (win_nocheck[0] || !undecided[0]);
     assign r0_need = !win_nocheck[0] && need_replay[0];
     assign r0_read = r0_ok && r0_need && sq_clear;
     assign r0_skip = r0_ok && !r0_need && busy;
@@ -445,7 +509,8 @@ module nb_lsu_replay #(
         win_split[0],
         win_nocheck[0],
         win_reord[0],
-        win_unres[0],
+        first_unres,
+        check_saved[0] && !win_nocheck[0],
         win_bucket0[BUCKET_W-1:0],
         win_bucket1[BUCKET_W-1:0],
         det_ssit,
@@ -473,6 +538,7 @@ module nb_lsu_replay #(
     wire                wait_line0;
     wire                wait_line1;
     wire                epoch_cause;
+    wire                s3_order_term;
     wire                value_match;
     wire [`NB_XLEN-1:0] replay_value;
 
@@ -503,6 +569,11 @@ module nb_lsu_replay #(
     assign fill_now_s3 = s_ev_fill_valid && (s_ev_fill_mshr == s3_mshr_reg);
     assign wait_line0 = s3_split ? (lo_miss_reg && !lo_filled_reg && !fill_now_lo) : (s3_miss_reg && !fill_now_s3);
     assign wait_line1 = s3_split && s3_miss_reg && !fill_now_s3;
+
+    // Reorder or epoch term of the filter, for the replay cause counters
+    assign s3_order_term = (filter == `NB_FILTER_NO_REORD) ? s3_reord_eff :
+                           (filter == `NB_FILTER_NUS_NRS) ? (s3_reord_eff && s3_chg_reg[C_SNOOP]) :
+                           (filter == `NB_FILTER_NUS_NRM) ? (s3_reord_eff && s3_chg_reg[C_FILL]) : 1'b0;
 
     assign epoch_cause = (filter == `NB_FILTER_NUS_NRS) ? s3_chg_reg[C_SNOOP] :
                          (filter == `NB_FILTER_NUS_NRM) ? s3_chg_reg[C_FILL] :
@@ -562,6 +633,20 @@ module nb_lsu_replay #(
     end
 
     assign pass_count = pass_count_r;
+
+    // Flagged loads that pass with no replay because the check cleared the
+    // unresolved term, from the window or from the compare stage
+    wire [3:0] pass_prefix;
+    wire [3:0] saved_fast;
+    wire       saved_slow;
+    wire [2:0] saved_count;
+
+    assign pass_prefix = {&entry_pass[3:0], &entry_pass[2:0], &entry_pass[1:0], entry_pass[0]};
+    assign saved_fast  = {4{fast}} & pass_prefix & check_saved & ~win_nocheck;
+    assign saved_slow  = busy && !wait_flush_reg && !late_valid_reg && s3_pass && !s3_need &&
+                         s3_info_reg[F_SAVED];
+    assign saved_count = {2'b00, saved_fast[0]} + {2'b00, saved_fast[1]} + {2'b00, saved_fast[2]} +
+                         {2'b00, saved_fast[3]} + {2'b00, saved_slow};
 
     // ========================================================================
     // Pointer registers
@@ -798,5 +883,8 @@ module nb_lsu_replay #(
     assign cnt_squash_epoch    = squash_fire && !late_unres_reg && late_epoch_reg;
     assign cnt_squash_both     = squash_fire && late_unres_reg && late_epoch_reg;
     assign cnt_squash_other    = squash_fire && !late_unres_reg && !late_epoch_reg;
+    assign cnt_replay_unres    = cnt_replay && s3_unres;
+    assign cnt_replay_epoch    = cnt_replay && !s3_unres && s3_order_term;
+    assign cnt_check_saved     = {3{live}} & saved_count;
 
 endmodule

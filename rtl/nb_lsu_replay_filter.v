@@ -11,6 +11,7 @@ module nb_lsu_replay_filter #(
 
     // configuration
     input wire [`NB_FILTER_W-1:0] filter,
+    input wire                    achk_en,
 
     // L1D events and own replay reads
     input wire                  s_ev_inv_valid,
@@ -41,11 +42,18 @@ module nb_lsu_replay_filter #(
     input wire [     4*EPOCH_W-1:0] win_fill,
     input wire [     4*EPOCH_W-1:0] win_rpl,
 
+    // address check of the unresolved flag
+    input wire [3:0] chk_valid,
+    input wire [3:0] chk_hit,
+
     // decision per window entry, with the first entry's causes
     output wire       snoop_changed,
     output wire       fill_changed,
     output wire       older_replayed,
-    output wire [3:0] need_replay
+    output wire [3:0] need_replay,
+    output wire [3:0] undecided,
+    output wire       first_unres,
+    output wire [3:0] check_saved
 );
 
     // ========================================================================
@@ -123,6 +131,7 @@ module nb_lsu_replay_filter #(
     // Filter decision per window entry
     // ========================================================================
     wire [3:0] reord_eff;
+    wire [3:0] unres_eff;
 
     genvar w;
     generate
@@ -151,17 +160,24 @@ module nb_lsu_replay_filter #(
             assign rpl_changed = win_wrapped[w] || (win_rpl[w*EPOCH_W+:EPOCH_W] != rpl_epoch_reg);
             assign reord_eff[w] = win_reord[w] || rpl_changed || rpl_pending;
 
+            // With the check on, a flagged load waits for its table lookup
+            // and keeps the unresolved term only on a hit or a wrap.
+            assign undecided[w]     = achk_en && win_unres[w] && !chk_valid[w];
+            assign unres_eff[w]     = win_unres[w] && (!achk_en || win_wrapped[w] || chk_hit[w]);
+            assign check_saved[w]   = win_unres[w] && !unres_eff[w];
+
             assign need_replay[w]   = (filter == `NB_FILTER_ALL) ||
-                                      ((filter == `NB_FILTER_NO_REORD) && (reord_eff[w] || win_unres[w])) ||
+                                      ((filter == `NB_FILTER_NO_REORD) && (reord_eff[w] || unres_eff[w])) ||
                                       ((filter == `NB_FILTER_NUS_NRS) &&
-                                       (win_unres[w] || (reord_eff[w] && snoop_moved))) ||
+                                       (unres_eff[w] || (reord_eff[w] && snoop_moved))) ||
                                       ((filter == `NB_FILTER_NUS_NRM) &&
-                                       (win_unres[w] || (reord_eff[w] && fill_moved)));
+                                       (unres_eff[w] || (reord_eff[w] && fill_moved)));
 
             if (w == 0) begin : g_first
                 assign snoop_changed  = snoop_moved;
                 assign fill_changed   = fill_moved;
                 assign older_replayed = rpl_changed;
+                assign first_unres    = unres_eff[w];
             end
         end
     endgenerate

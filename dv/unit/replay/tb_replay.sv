@@ -16,6 +16,9 @@ module tb_replay;
     localparam SIW = 3;
     localparam SPW = SIW + 1;
     localparam NBK = 16;
+    localparam SW = 5;
+    localparam GIW = 3;
+    localparam GN = 1 << GIW;
     localparam MEM_BYTES = 8192;
     localparam LOAD_LINES = 64;
 
@@ -25,6 +28,13 @@ module tb_replay;
     logic              clk = 1'b0;
     logic              rst;
     logic [       1:0] filter;
+    logic              achk_en;
+    logic              drain;
+    logic              drn_fire;
+    logic              drn_writes;
+    logic [      41:0] drn_line;
+    logic [      63:0] drn_mask;
+    wire               seq_wrap;
     logic              s_ev_inv_valid;
     logic [      41:0] s_ev_inv_line;
     logic              s_ev_fill_valid;
@@ -59,6 +69,11 @@ module tb_replay;
     logic [      15:0] win_bucket1;
     logic [  4*EW-1:0] win_fill;
     logic [  4*EW-1:0] win_rpl;
+    logic [ 4*SPW-1:0] win_sq_pos;
+    logic [ 4*SPW-1:0] win_bound;
+    logic [ 4*GIW-1:0] win_gran0;
+    logic [ 4*GIW-1:0] win_gran1;
+    logic [       3:0] win_gran1_en;
     logic [       7:0] det_tag;
     logic [      47:0] det_pa;
     logic [      41:0] det_pa_hi;
@@ -110,6 +125,9 @@ module tb_replay;
     wire               cnt_squash_epoch;
     wire               cnt_squash_both;
     wire               cnt_squash_other;
+    wire               cnt_replay_unres;
+    wire               cnt_replay_epoch;
+    wire  [       2:0] cnt_check_saved;
 
     always #5 clk = ~clk;
 
@@ -117,13 +135,16 @@ module tb_replay;
     assign chk_ptr = dut.chk_ptr;
 
     nb_lsu_replay #(
-        .LQ_DEPTH(LQD),
-        .SQ_DEPTH(SQD),
-        .EPOCH_W (EW)
+        .LQ_DEPTH  (LQD),
+        .SQ_DEPTH  (SQD),
+        .EPOCH_W   (EW),
+        .SEQ_W     (SW),
+        .GRAN_IDX_W(GIW)
     ) dut (
         .clk                (clk),
         .rst                (rst),
         .filter             (filter),
+        .achk_en            (achk_en),
         .s_ev_inv_valid     (s_ev_inv_valid),
         .s_ev_inv_line      (s_ev_inv_line),
         .s_ev_fill_valid    (s_ev_fill_valid),
@@ -135,6 +156,12 @@ module tb_replay;
         .fill_wrap          (fill_wrap),
         .rpl_wrap           (rpl_wrap),
         .any_wrap           (any_wrap),
+        .drain              (drain),
+        .drn_fire           (drn_fire),
+        .drn_writes         (drn_writes),
+        .drn_line           (drn_line),
+        .drn_mask           (drn_mask),
+        .seq_wrap           (seq_wrap),
         .lq_head_ptr        (lq_head_ptr),
         .lq_tail_ptr        (lq_tail_ptr),
         .sq_head_ptr        (sq_head_ptr),
@@ -157,6 +184,11 @@ module tb_replay;
         .win_bucket1        (win_bucket1),
         .win_fill           (win_fill),
         .win_rpl            (win_rpl),
+        .win_sq_pos         (win_sq_pos),
+        .win_bound          (win_bound),
+        .win_gran0          (win_gran0),
+        .win_gran1          (win_gran1),
+        .win_gran1_en       (win_gran1_en),
         .det_tag            (det_tag),
         .det_pa             (det_pa),
         .det_pa_hi          (det_pa_hi),
@@ -207,36 +239,44 @@ module tb_replay;
         .cnt_squash_unres   (cnt_squash_unres),
         .cnt_squash_epoch   (cnt_squash_epoch),
         .cnt_squash_both    (cnt_squash_both),
-        .cnt_squash_other   (cnt_squash_other)
+        .cnt_squash_other   (cnt_squash_other),
+        .cnt_replay_unres   (cnt_replay_unres),
+        .cnt_replay_epoch   (cnt_replay_epoch),
+        .cnt_check_saved    (cnt_check_saved)
     );
 
     // ========================================================================
     // Load queue model
     // ========================================================================
-    bit             e_valid            [      LQD];
-    bit             e_done             [      LQD];
-    bit             e_stamped          [      LQD];
-    bit             e_nocheck          [      LQD];
-    bit             e_reord            [      LQD];
-    bit             e_unres            [      LQD];
-    bit             e_wrapped          [      LQD];
-    bit             e_split            [      LQD];
-    bit             e_signed           [      LQD];
-    logic [    1:0] e_size             [      LQD];
-    logic [ EW-1:0] e_snoop0           [      LQD];
-    logic [ EW-1:0] e_snoop1           [      LQD];
-    logic [    3:0] e_bucket0          [      LQD];
-    logic [    3:0] e_bucket1          [      LQD];
-    logic [ EW-1:0] e_fill             [      LQD];
-    logic [ EW-1:0] e_rpl              [      LQD];
-    logic [    7:0] e_tag              [      LQD];
-    logic [   47:0] e_pa               [      LQD];
-    logic [   41:0] e_pa_hi            [      LQD];
-    logic [SPW-1:0] e_sq_pos           [      LQD];
-    logic [   10:0] e_ssit             [      LQD];
-    logic [   10:0] e_unres_ssit       [      LQD];
-    logic [   63:0] e_value            [      LQD];
-    int             e_id               [      LQD];
+    bit             e_valid      [LQD];
+    bit             e_done       [LQD];
+    bit             e_stamped    [LQD];
+    bit             e_nocheck    [LQD];
+    bit             e_reord      [LQD];
+    bit             e_unres      [LQD];
+    bit             e_wrapped    [LQD];
+    bit             e_seq_wrapped[LQD];
+    bit             e_split      [LQD];
+    bit             e_signed     [LQD];
+    logic [    1:0] e_size       [LQD];
+    logic [ EW-1:0] e_snoop0     [LQD];
+    logic [ EW-1:0] e_snoop1     [LQD];
+    logic [    3:0] e_bucket0    [LQD];
+    logic [    3:0] e_bucket1    [LQD];
+    logic [ EW-1:0] e_fill       [LQD];
+    logic [ EW-1:0] e_rpl        [LQD];
+    logic [    7:0] e_tag        [LQD];
+    logic [   47:0] e_pa         [LQD];
+    logic [   41:0] e_pa_hi      [LQD];
+    logic [SPW-1:0] e_sq_pos     [LQD];
+    logic [   10:0] e_ssit       [LQD];
+    logic [   10:0] e_unres_ssit [LQD];
+    logic [   63:0] e_value      [LQD];
+    int             e_id         [LQD];
+    logic [SPW-1:0] e_bound      [LQD];
+    logic [   44:0] e_gran0      [LQD];
+    logic [   44:0] e_gran1      [LQD];
+    bit             e_gran1_en   [LQD];
 
     int             head_flat;
     int             tail_flat;
@@ -246,43 +286,71 @@ module tb_replay;
     int             next_id;
 
     // Epoch model
-    logic [ EW-1:0] m_snoop            [      NBK];
+    logic [ EW-1:0] m_snoop      [NBK];
     logic [ EW-1:0] m_fill;
     logic [ EW-1:0] m_rpl;
 
+    // Store numbers and granule table model
+    logic [ SW-1:0] m_seq;
+    bit             m_tbl_valid  [ GN];
+    logic [ SW-1:0] m_tbl_num    [ GN];
+    int             m_wraps;
+
+    // Directed drains, taken before random ones
+    typedef struct {
+        bit          writes;
+        bit          split;
+        logic [41:0] line;
+        logic [63:0] mask;
+        logic [63:0] mask_hi;
+    } drn_t;
+    drn_t        drn_queue          [        $];
+    drn_t        drn_second;
+    bit          drn_second_due;
+
+    // Address check history: SQ head of the last three cycles, and loads
+    // that saw the enable change while in the queue
+    int          sqh_hist           [        3];
+    bit          achk_moved         [int];
+    int          last_achk_change;
+    bit          prev_achk;
+    int          prev_saved;
+    int          n_saved;
+    int          n_check_hits;
+
     // Memory and committed store buffer model
-    logic [    7:0] mem                [MEM_BYTES];
-    logic [    7:0] sb_byte            [MEM_BYTES];
-    bit             sb_has             [MEM_BYTES];
+    logic [ 7:0] mem                [MEM_BYTES];
+    logic [ 7:0] sb_byte            [MEM_BYTES];
+    bit          sb_has             [MEM_BYTES];
 
     // Per load scoreboard, by allocation id
-    bit             replayed           [int];
-    bit             need_seen          [int];
-    bit   [    1:0] got_half           [int];
-    logic [   63:0] exp_raw            [int];
-    int             arrival            [int];
-    int             squash_cyc         [int];
-    bit             passed             [int];
-    bit             removed            [int];
-    bit             hop_late_at        [int];
+    bit          replayed           [int];
+    bit          need_seen          [int];
+    bit   [ 1:0] got_half           [int];
+    logic [63:0] exp_raw            [int];
+    int          arrival            [int];
+    int          squash_cyc         [int];
+    bit          passed             [int];
+    bit          removed            [int];
+    bit          hop_late_at        [int];
 
     // Events since each load executed, by allocation id
-    bit             ev_snoop           [int];
-    bit             ev_fill            [int];
-    bit             ev_older           [int];
+    bit          ev_snoop           [int];
+    bit          ev_fill            [int];
+    bit          ev_older           [int];
 
     // Throughput of the replay port
-    int             n_req_cycles;
-    int             last_filter_change;
-    int             reads_of           [int];
-    int             miss_id;
+    int          n_req_cycles;
+    int          last_filter_change;
+    int          reads_of           [int];
+    int          miss_id;
 
-    int             cyc;
-    int             errors;
-    int             n_replays;
-    int             n_squash;
-    int             n_pass;
-    int             n_hop;
+    int          cyc;
+    int          errors;
+    int          n_replays;
+    int          n_squash;
+    int          n_pass;
+    int          n_hop;
 
     // ========================================================================
     // Knobs, in percent per cycle
@@ -290,6 +358,7 @@ module tb_replay;
     int p_alloc, p_done, p_commit, p_inv, p_inv_write, p_fill_spur, p_hop_rd, p_hop_late;
     int p_miss, p_retry, p_flush, p_sq_adv, p_sb_write, p_sb_drain, p_corrupt;
     int p_reord, p_unres, p_split, p_nocheck, p_filter_change;
+    int p_achk_change, p_drn_writes, p_drn_near;
     bit fill_hold;
     bit rob_flush_on_squash;
 
@@ -359,6 +428,35 @@ module tb_replay;
         return raw;
     endfunction
 
+    // Granule table index of a granule address, an XOR fold
+    function automatic logic [GIW-1:0] gran_idx(logic [44:0] g);
+        logic [GIW-1:0] x = '0;
+        for (int j = 0; j < 45; j++) x[j%GIW] ^= g[j];
+        return x;
+    endfunction
+
+    // A store numbered inside the load's bound wrote one of its granules
+    function automatic bit model_hit(int i);
+        bit hit = 1'b0;
+        for (int k = 0; k < 2; k++) begin
+            logic [GIW-1:0] x;
+            logic [ SW-1:0] gap;
+            if (k == 1 && !e_gran1_en[i]) continue;
+            x    = gran_idx(k ? e_gran1[i] : e_gran0[i]);
+            gap  = m_seq - m_tbl_num[x];
+            if (m_tbl_valid[x] && gap >= 1 && int'(gap) <= int'(e_bound[i])) hit = 1'b1;
+        end
+        return hit;
+    endfunction
+
+    // Unresolved term after the address check. The strict model takes only
+    // the wrap of the store number, because an epoch wrap after the select
+    // does not reach the carried term, and takes the check as on for a load
+    // that saw the enable change.
+    function automatic bit model_unres(int i, bit check, bit wrapped);
+        return e_unres[i] && (!check || wrapped || model_hit(i));
+    endfunction
+
     // Replay need from the filter table, on the events seen since the load
     // executed. The design may replay more (stamps that wrapped, reads that
     // were sent again), never less.
@@ -367,12 +465,13 @@ module tb_replay;
         bit reordered = e_reord[i] || (ev_older.exists(id) && ev_older[id]);
         bit snooped = ev_snoop.exists(id) && ev_snoop[id];
         bit filled = ev_fill.exists(id) && ev_fill[id];
+        bit unres = model_unres(i, achk_en || achk_moved.exists(id), e_seq_wrapped[i]);
         if (e_nocheck[i]) return 1'b0;
         case (filter)
             `NB_FILTER_ALL:      return 1'b1;
-            `NB_FILTER_NO_REORD: return reordered || e_unres[i];
-            `NB_FILTER_NUS_NRM:  return e_unres[i] || (reordered && filled);
-            default:             return e_unres[i] || (reordered && snooped);
+            `NB_FILTER_NO_REORD: return reordered || unres;
+            `NB_FILTER_NUS_NRM:  return unres || (reordered && filled);
+            default:             return unres || (reordered && snooped);
         endcase
     endfunction
 
@@ -383,11 +482,12 @@ module tb_replay;
         bit snooped = e_wrapped[i] || (e_snoop0[i] != m_snoop[e_bucket0[i]]) ||
                       (e_split[i] && (e_snoop1[i] != m_snoop[e_bucket1[i]]));
         bit filled = e_wrapped[i] || (e_fill[i] != m_fill);
+        bit unres = model_unres(i, achk_en, e_wrapped[i]);
         case (filter)
             `NB_FILTER_ALL:      return 1'b1;
-            `NB_FILTER_NO_REORD: return reordered || e_unres[i];
-            `NB_FILTER_NUS_NRM:  return e_unres[i] || (reordered && filled);
-            default:             return e_unres[i] || (reordered && snooped);
+            `NB_FILTER_NO_REORD: return reordered || unres;
+            `NB_FILTER_NUS_NRM:  return unres || (reordered && filled);
+            default:             return unres || (reordered && snooped);
         endcase
     endfunction
 
@@ -412,6 +512,11 @@ module tb_replay;
             win_bucket1[w*4+:4]  = e_bucket1[i];
             win_fill[w*EW+:EW]   = e_fill[i];
             win_rpl[w*EW+:EW]    = e_rpl[i];
+            win_sq_pos[w*SPW+:SPW] = e_sq_pos[i];
+            win_bound[w*SPW+:SPW]  = e_bound[i];
+            win_gran0[w*GIW+:GIW]  = gran_idx(e_gran0[i]);
+            win_gran1[w*GIW+:GIW]  = gran_idx(e_gran1[i]);
+            win_gran1_en[w]        = e_gran1_en[i];
         end
         det_tag        = e_tag[i0];
         det_pa         = e_pa[i0];
@@ -442,6 +547,7 @@ module tb_replay;
         e_fill[i]         = m_fill;
         e_rpl[i]          = m_rpl;
         e_wrapped[i]      = 1'b0;
+        e_seq_wrapped[i]  = 1'b0;
         e_stamped[i]      = 1'b1;
     endtask
 
@@ -467,6 +573,7 @@ module tb_replay;
         e_reord[i]      = reord;
         e_unres[i]      = unres;
         e_wrapped[i]    = 1'b0;
+        e_seq_wrapped[i] = 1'b0;
         e_split[i]      = split && (n > 1);
         e_size[i]       = size[1:0];
         e_signed[i]     = $urandom_range(1);
@@ -480,9 +587,56 @@ module tb_replay;
         e_ssit[i]       = 11'($urandom);
         e_unres_ssit[i] = 11'($urandom);
         e_id[i]         = next_id;
+        e_bound[i]      = unres ? SPW'($urandom_range(SQD, 1)) : '0;
+        e_gran0[i]      = e_pa[i][47:3];
+        e_gran1_en[i]   = e_split[i] || (int'(e_pa[i][2:0]) + n > 8);
+        e_gran1[i]      = e_split[i] ? {e_pa_hi[i], 3'b000} : (e_gran1_en[i] ? e_gran0[i] + 45'd1 : 45'($urandom));
         next_id++;
         tail_flat = (tail_flat + 1) % (2 * LQD);
         for (int s = 0; s < stores && sq_count() < SQD; s++) sq_tail_flat = (sq_tail_flat + 1) % (2 * SQD);
+    endtask
+
+    // A store of 1 to 8 bytes, often near a load in the queue
+    function automatic drn_t random_drain();
+        drn_t d;
+        int size = 1 << $urandom_range(3);
+        int line = $urandom_range(LOAD_LINES - 2);
+        int off = $urandom_range(63);
+        logic [127:0] m;
+        if (lq_count() != 0 && chance(p_drn_near)) begin
+            int j = idx_of(head_flat + $urandom_range(lq_count() - 1));
+            int a = int'(e_pa[j][12:0]) + $urandom_range(15) - 8;
+            if (a < 0) a = 0;
+            line = a / 64;
+            off  = a % 64;
+        end
+        m         = ((128'd1 << size) - 128'd1) << off;
+        d.writes  = chance(p_drn_writes);
+        d.split   = (off + size > 64);
+        d.line    = 42'(line);
+        d.mask    = m[63:0];
+        d.mask_hi = m[127:64];
+        return d;
+    endfunction
+
+    // A directed store that writes the given bytes
+    function automatic drn_t store_at(int addr, int size, bit writes = 1'b1);
+        drn_t d;
+        logic [127:0] m = ((128'd1 << size) - 128'd1) << (addr % 64);
+        d.writes  = writes;
+        d.split   = ((addr % 64) + size > 64);
+        d.line    = 42'(addr / 64);
+        d.mask    = m[63:0];
+        d.mask_hi = m[127:64];
+        return d;
+    endfunction
+
+    task automatic set_achk(bit value);
+        if (achk_en !== value) begin
+            achk_en          = value;
+            last_achk_change = cyc;
+            for (int i = 0; i < LQD; i++) if (e_valid[i]) achk_moved[e_id[i]] = 1'b1;
+        end
     endtask
 
     // ========================================================================
@@ -501,36 +655,41 @@ module tb_replay;
         bit           void_;
     } resp_t;
 
-    resp_t         resp_pipe        [4];
+    resp_t         resp_pipe        [  4];
     logic  [127:0] sb_next_data;
     logic  [ 15:0] sb_next_mask;
     bit            sb_next_valid;
     bit            val_next_valid;
     logic  [ 63:0] val_next_data;
 
-    int            fill_due_cyc     [$];
-    logic  [  3:0] fill_due_mshr    [$];
+    int            fill_due_cyc     [  $];
+    logic  [  3:0] fill_due_mshr    [  $];
 
     // previous-cycle view for the pass check
     int            prev_chk_flat;
     bit            prev_flush;
     bit            prev_wait;
     bit            prev_squash;
-    int            prev_ids         [4];
-    bit            prev_need        [4];
-    bit            prev_ok          [4];
-    bit            prev_nocheck     [4];
-    bit            prev_split       [4];
-    bit    [  1:0] prev_got         [4];
-    int            prev_arrival     [4];
+    int            prev_ids         [  4];
+    bit            prev_need        [  4];
+    bit            prev_ok          [  4];
+    bit            prev_nocheck     [  4];
+    bit            prev_split       [  4];
+    bit    [  1:0] prev_got         [  4];
+    int            prev_arrival     [  4];
+    bit            prev_unres       [  4];
+    int            prev_pos         [  4];
+    bit            unres_sel        [int];
+    bit            taken_ids        [int];
+    int            pass_cyc         [int];
     bit            prev_taken;
-    bit            prev_stamped     [      LQD];
-    int            prev_stamped_id  [      LQD];
+    bit            prev_stamped     [LQD];
+    int            prev_stamped_id  [LQD];
     int            last_req_cyc;
     int            last_req_id;
     int            n_taken;
-    logic  [ 63:0] prev_prem        [4];
-    logic  [ 63:0] prev_val         [4];
+    logic  [ 63:0] prev_prem        [  4];
+    logic  [ 63:0] prev_val         [  4];
 
     // squash handling by the ROB model
     bit            tb_wait;
@@ -583,9 +742,40 @@ module tb_replay;
         samp_taken      = dut.rpl_taken;
         samp_val_rd_en  = val_rd_en;
         samp_val_rd_idx = int'(val_rd_idx);
+        sqh_hist[2]     = sqh_hist[1];
+        sqh_hist[1]     = sqh_hist[0];
+        sqh_hist[0]     = sq_head_flat;
+
+        // Unresolved term of a load taken by the select stage in this cycle,
+        // from the model, as the compare stage will carry it
+        if (dut.rq_free && dut.r0_load) begin
+            int si = idx_of(rd_flat);
+            unres_sel[e_id[si]] = model_unres(si, achk_en, e_wrapped[si]);
+        end
+
+        // store numbers, wrap and granule table
+        if (seq_wrap !== (drain && (m_seq == {SW{1'b1}}))) fail("sequence wrap pulse");
+        if (dut.u_store_window.seq_reg !== m_seq) fail("store sequence number");
+        for (int x = 0; x < GN; x++) begin
+            if (dut.u_store_window.tbl_valid_reg[x] !== m_tbl_valid[x]) fail($sformatf("table valid %0d", x));
+            else if (m_tbl_valid[x] && dut.u_store_window.tbl_num_reg[x] !== m_tbl_num[x])
+                fail($sformatf("table number %0d", x));
+        end
+
+        // replay cause counters of the load at compare
+        if (cnt_replay) begin
+            int rid = e_id[ci];
+            if (!unres_sel.exists(rid)) fail("replay counted for a load never read");
+            else begin
+                if (cnt_replay_unres !== unres_sel[rid]) fail("replay cause unresolved");
+                if (cnt_replay_epoch !== (!unres_sel[rid] && filter != `NB_FILTER_ALL)) fail("replay cause epoch");
+            end
+        end else if (cnt_replay_unres || cnt_replay_epoch) begin
+            fail("replay cause without a replay");
+        end
 
         // epochs and wrap pulses
-        inv_bucket      = bucket_of_line(s_ev_inv_line);
+        inv_bucket = bucket_of_line(s_ev_inv_line);
         for (int b = 0; b < NBK; b++) begin
             if (snoop_epochs[b*EW+:EW] !== m_snoop[b]) fail($sformatf("snoop epoch %0d", b));
             wrap_exp[b] = s_ev_inv_valid && (inv_bucket == b) && (m_snoop[b] == {EW{1'b1}});
@@ -633,8 +823,20 @@ module tb_replay;
             // may have changed the decision since the read was chosen
             // an older read still in flight when this load was selected
             // counts as taken at the select
-            if (!replayed.exists(id) && !model_need(ri) && cyc - last_filter_change > 2 &&
-                !(last_req_id != id && cyc - last_req_cyc <= 6))
+            // with the check on, a flagged load is selected only after the
+            // SQ head reached its position in the cycle before
+            if (e_unres[ri] && !e_nocheck[ri] && prev_achk && !achk_moved.exists(
+                    id
+                ) && sqh_hist[2] != lq_sq_flat(
+                    e_sq_pos[ri]
+                ))
+                fail($sformatf("flagged load %0d read before its address check", id));
+            if (!replayed.exists(
+                    id
+                ) && !model_need(
+                    ri
+                ) && cyc - last_filter_change > 2 && cyc - last_achk_change > 2 &&
+                    !(last_req_id != id && cyc - last_req_cyc <= 6))
                 fail("replay of a load that needs none");
             last_req_cyc = cyc;
             last_req_id  = id;
@@ -765,12 +967,12 @@ module tb_replay;
             if (m_late_data !== exp_val) fail($sformatf("late data %h, expected %h", m_late_data, exp_val));
             for (int c = arrival[id] + 1; c < cyc; c++) if (hop_late_at[c]) blocked++;
             if (cyc - arrival[id] > 2 + blocked) fail("squash later than two cycles after the data");
-            if (train_valid !== e_unres[ci]) fail("training pulse");
-            if (e_unres[ci] && (train_load_ssit !== e_ssit[ci] || train_store_ssit !== e_unres_ssit[ci]))
+            if (train_valid !== unres_sel[id]) fail("training pulse");
+            if (train_valid && (train_load_ssit !== e_ssit[ci] || train_store_ssit !== e_unres_ssit[ci]))
                 fail("training indexes");
             if ((cnt_squash_unres + cnt_squash_epoch + cnt_squash_both + cnt_squash_other) != 1)
                 fail("squash cause count");
-            if ((cnt_squash_unres || cnt_squash_both) !== e_unres[ci]) fail("squash cause unresolved");
+            if ((cnt_squash_unres || cnt_squash_both) !== unres_sel[id]) fail("squash cause unresolved");
             squash_cyc[id] = cyc;
             if (rob_flush_on_squash) begin
                 sq_flush_pending = 1'b1;
@@ -794,8 +996,11 @@ module tb_replay;
             int adv = (chk_flat - prev_chk_flat + 2 * LQD) % (2 * LQD);
             bit complete0 = prev_got[0][0] && (!prev_split[0] || prev_got[0][1]);
             bit must_take = (adv >= 1) && (adv <= 4) && prev_ok[0] && !prev_nocheck[0] && prev_need[0] &&
-                            complete0 && !removed.exists(prev_ids[0]) &&
-                            !(squash_cyc.exists(prev_ids[0]) && squash_cyc[prev_ids[0]] != cyc - 1);
+                            complete0 && !removed.exists(
+                prev_ids[0]
+            ) && !(squash_cyc.exists(
+                prev_ids[0]
+            ) && squash_cyc[prev_ids[0]] != cyc - 1);
             if (prev_taken && !(prev_ok[0] && !prev_nocheck[0] && complete0))
                 fail("replay epoch counted a read without replay data");
             if (prev_taken && adv > 1 && adv <= 4) fail("replay epoch counted with a multi-load pass");
@@ -805,6 +1010,7 @@ module tb_replay;
             // the compare, which now counts as reordered
             if (prev_taken) begin
                 n_taken++;
+                taken_ids[prev_ids[0]] = 1'b1;
                 for (int i = 0; i < LQD; i++) begin
                     if (prev_stamped[i] && e_valid[i] && e_id[i] == prev_stamped_id[i] &&
                         prev_stamped_id[i] != prev_ids[0])
@@ -816,8 +1022,11 @@ module tb_replay;
         // passes decided in the previous cycle
         begin
             int adv = (chk_flat - prev_chk_flat + 2 * LQD) % (2 * LQD);
+            int saved_exp = 0;
+            bit saved_known = 1'b1;
             if (adv > 4) begin
                 if (!prev_flush) fail("check pointer moved back without a flush");
+                saved_known = 1'b0;
             end else begin
                 if (prev_wait && adv != 0 && !prev_flush) fail("pass while waiting for the squash flush");
                 if (prev_squash && adv > 1) fail("younger entry passed with the squash");
@@ -836,13 +1045,29 @@ module tb_replay;
                         if (squash_cyc.exists(id) && squash_cyc[id] != cyc - 1)
                             fail("squashed load passed other than the cycle after the squash");
                     end
+                    // the check decides a flagged load a cycle after the SQ
+                    // head reached it, and counts it when no replay was needed
+                    if (!prev_nocheck[w] && prev_unres[w]) begin
+                        if (achk_moved.exists(id)) saved_known = 1'b0;
+                        else if (prev_achk && !removed.exists(id) && sqh_hist[2] != prev_pos[w])
+                            fail($sformatf("flagged load %0d passed before its address check", id));
+                        if (prev_ok[w] && !taken_ids.exists(id)) saved_exp++;
+                    end
                     passed[id] = 1'b1;
+                    pass_cyc[id] = cyc;
                 end
             end
+            // a flush in the decision cycle may remove loads counted there
+            if (prev_flush) saved_known = 1'b0;
+            if (saved_known && int'(prev_saved) != saved_exp)
+                fail($sformatf("check saved count %0d, expected %0d", prev_saved, saved_exp));
+            n_saved += saved_exp;
         end
 
         // snapshot for the next pass check
         prev_chk_flat = chk_flat;
+        prev_achk     = achk_en;
+        prev_saved    = int'(cnt_check_saved);
         prev_taken    = samp_taken;
         for (int i = 0; i < LQD; i++) begin
             int depth_i = (i - idx_of(chk_flat) + LQD) % LQD;
@@ -865,6 +1090,8 @@ module tb_replay;
             prev_arrival[w] = arrival.exists(id) ? arrival[id] : 0;
             prev_prem[w]    = e_value[i];
             prev_val[w]     = exp_raw.exists(id) ? extend(exp_raw[id], e_size[i], e_signed[i]) : '0;
+            prev_unres[w]   = e_unres[i];
+            prev_pos[w]     = lq_sq_flat(e_sq_pos[i]);
         end
 
         // the squash flush wait ends with the flush cycle
@@ -898,6 +1125,28 @@ module tb_replay;
         if (samp_taken) begin
             if (m_rpl == {EW{1'b1}}) wrapped_now = 1'b1;
             m_rpl = m_rpl + 1'b1;
+        end
+
+        // a store pass writes its granules with the current number, and the
+        // last pass of an entry takes the next number; a wrap clears the table
+        if (drn_fire && drn_writes) begin
+            for (int g = 0; g < 8; g++) begin
+                if (|drn_mask[g*8+:8]) begin
+                    logic [GIW-1:0] x = gran_idx({drn_line, 3'(g)});
+                    m_tbl_valid[x] = 1'b1;
+                    m_tbl_num[x]   = m_seq;
+                end
+            end
+        end
+        if (drain) begin
+            if (m_seq == {SW{1'b1}}) begin
+                wrapped_now = 1'b1;
+                for (int i = 0; i < LQD; i++) if (e_valid[i] && e_stamped[i]) e_seq_wrapped[i] = 1'b1;
+                m_wraps++;
+                for (int x = 0; x < GN; x++) m_tbl_valid[x] = 1'b0;
+            end
+            m_seq        = m_seq + 1'b1;
+            sq_head_flat = (sq_head_flat + 1) % (2 * SQD);
         end
         if (wrapped_now) for (int i = 0; i < LQD; i++) if (e_valid[i] && e_stamped[i]) e_wrapped[i] = 1'b1;
 
@@ -978,11 +1227,34 @@ module tb_replay;
             end
         end
 
-        // older stores leave the store queue
-        if (chance(p_sq_adv)) begin
+        // Older stores leave the store queue, one pass a cycle. The head
+        // moves in the cycle after the last pass of an entry.
+        drain      = 1'b0;
+        drn_fire   = 1'b0;
+        drn_writes = 1'b0;
+        drn_line   = {$urandom, $urandom};
+        drn_mask   = {$urandom, $urandom};
+        if (drn_second_due) begin
+            drn_second_due = 1'b0;
+            drn_fire       = 1'b1;
+            drain          = 1'b1;
+            drn_writes     = drn_second.writes;
+            drn_line       = drn_second.line + 42'd1;
+            drn_mask       = drn_second.mask_hi;
+        end else if (chance(p_sq_adv)) begin
             int limit = (lq_count() != 0) ? lq_sq_flat(e_sq_pos[idx_of(head_flat)]) : sq_tail_flat;
             if (sq_head_flat != limit && sq_count() != 0) begin
-                sq_head_flat = (sq_head_flat + 1) % (2 * SQD);
+                drn_t d = (drn_queue.size() != 0) ? drn_queue.pop_front() : random_drain();
+                drn_fire   = 1'b1;
+                drn_writes = d.writes;
+                drn_line   = d.line;
+                drn_mask   = d.mask;
+                if (d.split) begin
+                    drn_second     = d;
+                    drn_second_due = 1'b1;
+                end else begin
+                    drain = 1'b1;
+                end
                 if (chance(p_sb_write)) begin
                     int a = $urandom_range(LOAD_LINES * 64 - 8);
                     for (int b = 0; b < $urandom_range(8, 1); b++) begin
@@ -1067,6 +1339,7 @@ module tb_replay;
         end
 
         commit_n = 3'($urandom_range(4));
+        if (chance(p_achk_change)) set_achk(!achk_en);
         if (chance(p_filter_change)) begin
             filter             = 2'($urandom);
             last_filter_change = cyc;
@@ -1115,6 +1388,9 @@ module tb_replay;
         p_split             = 0;
         p_nocheck           = 0;
         p_filter_change     = 0;
+        p_achk_change       = 0;
+        p_drn_writes        = 0;
+        p_drn_near          = 0;
         fill_hold           = 0;
         rob_flush_on_squash = 1;
     endtask
@@ -1167,10 +1443,32 @@ module tb_replay;
         end
     endtask
 
+    task automatic reset_store_model();
+        m_seq = '0;
+        for (int x = 0; x < GN; x++) begin
+            m_tbl_valid[x] = 1'b0;
+            m_tbl_num[x]   = '0;
+        end
+        drn_queue.delete();
+        drn_second_due = 1'b0;
+        drain          = 1'b0;
+        drn_fire       = 1'b0;
+        drn_writes     = 1'b0;
+        drn_line       = '0;
+        drn_mask       = '0;
+        sqh_hist       = '{0, 0, 0};
+        prev_saved     = 0;
+    endtask
+
     task automatic do_reset();
         engine_on = 1'b0;
         rst       = 1'b1;
         filter    = `NB_FILTER_NUS_NRS;
+        achk_en   = 1'b0;
+        prev_achk = 1'b0;
+        last_achk_change = -10;
+        m_wraps   = 0;
+        reset_store_model();
         for (int i = 0; i < LQD; i++) begin
             e_valid[i]      = 0;
             e_done[i]       = 0;
@@ -1196,6 +1494,10 @@ module tb_replay;
             e_unres_ssit[i] = 0;
             e_value[i]      = 0;
             e_id[i]         = -1;
+            e_bound[i]      = 0;
+            e_gran0[i]      = 0;
+            e_gran1[i]      = 0;
+            e_gran1_en[i]   = 0;
         end
         head_flat    = 0;
         tail_flat    = 0;
@@ -1632,7 +1934,9 @@ module tb_replay;
         if (m_squash_valid !== 1'b0 || train_valid !== 1'b0) fail({"squash ", when});
         if (val_rd_en !== 1'b0 || cnt_replay !== 1'b0) fail({"replay start ", when});
         if (hop_resp_valid !== 1'b0) fail({"head-op response ", when});
-        if (any_wrap !== 1'b0) fail({"wrap pulse ", when});
+        if (any_wrap !== 1'b0 || seq_wrap !== 1'b0) fail({"wrap pulse ", when});
+        if (cnt_check_saved !== 3'd0 || cnt_replay_unres !== 1'b0 || cnt_replay_epoch !== 1'b0)
+            fail({"check counters ", when});
     endtask
 
     task automatic mid_reset();
@@ -1647,6 +1951,9 @@ module tb_replay;
             sq_head_flat = sq_tail_flat;
         end
         rst             = 1'b1;
+        drain           = 1'b1;
+        drn_fire        = 1'b1;
+        drn_writes      = 1'b1;
         hop_rd_valid    = 1'b1;
         hop_late_valid  = 1'b1;
         s_ev_inv_valid  = 1'b1;
@@ -1674,6 +1981,7 @@ module tb_replay;
         for (int b = 0; b < NBK; b++) m_snoop[b] = '0;
         m_fill = '0;
         m_rpl  = '0;
+        reset_store_model();
         prev_taken   = 1'b0;
         last_req_cyc = -100;
         last_req_id  = -1;
@@ -1901,6 +2209,211 @@ module tb_replay;
     endtask
 
     // ------------------------------------------------------------------------
+    // Address check of the unresolved flag
+    // ------------------------------------------------------------------------
+    // Older stores for the next load, leaving the store queue in this order
+    task automatic older_stores(drn_t stores[$]);
+        foreach (stores[k]) begin
+            drn_queue.push_back(stores[k]);
+            sq_tail_flat = (sq_tail_flat + 1) % (2 * SQD);
+        end
+    endtask
+
+    // One flagged load after the given stores, with a chosen bound and
+    // address; returns whether it was replayed
+    // Move the store number away from its wrap, so that the next n stores
+    // cannot mark the loads behind them wrapped
+    task automatic seq_clear_of_wrap(int n);
+        drn_t stores[$];
+        while (int'(m_seq) + n >= (1 << SW)) begin
+            stores.delete();
+            stores.push_back(store_at(3900, 8, 0));
+            older_stores(stores);
+            while (sq_count() != 0 || drn_second_due) step();
+        end
+    endtask
+
+    task automatic place_load(int i, int addr, int size, int bound);
+        e_pa[i]       = 48'(addr);
+        e_pa_hi[i]    = 42'(addr / 64 + 1);
+        e_split[i]    = ((addr % 64) + (1 << size) > 64);
+        e_bucket0[i]  = bucket_of_line(42'(addr / 64));
+        e_bucket1[i]  = bucket_of_line(42'(addr / 64 + 1));
+        e_bound[i]    = SPW'(bound);
+        e_gran0[i]    = e_pa[i][47:3];
+        e_gran1_en[i] = e_split[i] || ((addr % 8) + (1 << size) > 8);
+        e_gran1[i]    = e_split[i] ? {e_pa_hi[i], 3'b000} : e_gran0[i] + 45'd1;
+    endtask
+
+    task automatic check_case(drn_t stores[$], int bound, int addr, int size, bit wrap, string name, bit expect_replay);
+        int i, id, saved_before;
+        seq_clear_of_wrap(stores.size() + 1);
+        older_stores(stores);
+        alloc(size, 0, 0, 0, 1, 0, i);
+        id = e_id[i];
+        place_load(i, addr, size, bound);
+        clear_of_wrap(i);
+        saved_before = n_saved;
+        set_done(i, 0);
+        if (wrap) e_wrapped[i] = 1'b1;
+        wait_passed(id);
+        if (replayed.exists(id) !== expect_replay)
+            fail($sformatf("%s: check %0d replayed %0d, expected %0d", name, achk_en, replayed.exists(id), expect_replay
+                 ));
+        if ((n_saved - saved_before) != int'(achk_en && !expect_replay))
+            fail($sformatf("%s: saved count moved by %0d", name, n_saved - saved_before));
+        wait_empty();
+    endtask
+
+    task automatic test_check_decision();
+        drn_t none[$];
+        int base = 64 * 20 + 16;
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        for (int on = 0; on < 2; on++) begin
+            set_achk(on[0]);
+            // stores that write nothing, or bytes of other granules
+            check_case('{store_at(base, 8, 0), store_at(base, 8, 0)}, 2, base, 3, 0, "no write", !on[0]);
+            check_case('{store_at(base + 8, 8), store_at(base - 8, 8)}, 2, base, 3, 0, "neighbours", !on[0]);
+            // a store inside the bound to the load's granule
+            check_case('{store_at(base + 4, 1), store_at(base - 64, 4)}, 2, base, 3, 0, "inside bound", 1'b1);
+            // the same store older than the bound
+            check_case('{store_at(base + 4, 1), store_at(base - 64, 4)}, 1, base, 3, 0, "outside bound", !on[0]);
+            // a store that writes only the second granule of a load across two
+            check_case('{store_at(base + 8, 2)}, 1, base + 6, 2, 0, "second granule", 1'b1);
+            // a line-crossing load and a store to the start of its second line
+            check_case('{store_at(base + 48, 1)}, 1, base + 44, 3, 0, "second line", 1'b1);
+            // a store to the other bytes of the load's granule still counts
+            check_case('{store_at(base + 6, 2)}, 1, base, 1, 0, "same granule", 1'b1);
+            // a wrapped load keeps the unresolved replay
+            check_case(none, 1, base, 3, 1, "wrapped", 1'b1);
+        end
+        set_achk(0);
+    endtask
+
+    // Four flagged loads behind the same stores are decided together, each
+    // on its own granules
+    task automatic test_check_group();
+        int ids[4], at[4], i, first;
+        bit   hit_of[4];
+        drn_t stores[$];
+        quiet();
+        filter   = `NB_FILTER_NUS_NRS;
+        p_commit = 0;
+        set_achk(1);
+        for (int round = 0; round < 3; round++) begin
+            stores.delete();
+            for (int k = 0; k < 4; k++) begin
+                at[k]     = 64 * (8 + 4 * k + round) + 8 * k;
+                hit_of[k] = (round == 0) ? k[0] : (round == 1) ? !k[0] : 1'b0;
+                stores.push_back(store_at(hit_of[k] ? at[k] + 2 : 3800 + 8 * k, 2, hit_of[k]));
+            end
+            seq_clear_of_wrap(stores.size() + 1);
+            p_sq_adv = 0;
+            older_stores(stores);
+            for (int k = 0; k < 4; k++) begin
+                alloc(3, 0, 0, 0, 1, 0, i);
+                ids[k] = e_id[i];
+                place_load(i, at[k], 3, 4);
+            end
+            for (int k = 0; k < 4; k++) set_done(idx_of(head_flat + k), 0);
+            step(3);
+            p_sq_adv = 100;
+            for (int k = 0; k < 4; k++) wait_passed(ids[k]);
+            for (int k = 0; k < 4; k++)
+            if (replayed.exists(ids[k]) !== hit_of[k])
+                fail($sformatf("group round %0d load %0d replayed %0d", round, k, replayed.exists(ids[k])));
+            if (round == 2) begin
+                first = pass_cyc[ids[0]];
+                for (int k = 1; k < 4; k++)
+                if (pass_cyc[ids[k]] != first) fail("checked loads of one group passed in different cycles");
+            end
+            p_commit = 60;
+            wait_empty();
+            p_commit = 0;
+        end
+        p_commit = 60;
+        set_achk(0);
+    endtask
+
+    // A flagged load waits, neither passed nor read, until its older stores
+    // have left, and a younger load waits behind it
+    task automatic test_check_wait();
+        int x, y, idx_, idy, n;
+        drn_t stores[$];
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        set_achk(1);
+        seq_clear_of_wrap(4);
+        p_sq_adv = 0;
+        for (int k = 0; k < 3; k++) stores.push_back(store_at(4000 - 8 * k, 8, 0));
+        older_stores(stores);
+        alloc(3, 0, 0, 0, 1, 0, x);
+        alloc(3, 0, 0, 0, 0, 0, y);
+        place_load(x, 1024, 3, 3);
+        idx_ = e_id[x];
+        idy  = e_id[y];
+        set_done(x, 0);
+        set_done(y, 0);
+        for (n = 0; n < 20; n++) begin
+            step();
+            if (passed.exists(idx_) || replayed.exists(idx_)) fail("flagged load decided with stores in the queue");
+            if (passed.exists(idy)) fail("younger load passed a waiting load");
+        end
+        p_sq_adv = 100;
+        wait_passed(idy);
+        if (replayed.exists(idx_) || replayed.exists(idy)) fail("replay after a clean check");
+        wait_empty();
+        set_achk(0);
+    endtask
+
+    // The sequence number wraps: the table is cleared, even of the wrapping
+    // store's own write, and a load in flight takes the unresolved replay
+    task automatic test_seq_wrap();
+        int x, idx_, wraps;
+        drn_t stores[$];
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        set_achk(1);
+        // bring the counter three short of its wrap
+        while (m_seq != SW'((1 << SW) - 3)) begin
+            stores.delete();
+            stores.push_back(store_at(3000, 8));
+            older_stores(stores);
+            wait_empty();
+            step(3);
+        end
+        wraps = m_wraps;
+        // number 29 writes the load's granule, 30 nothing, 31 another granule
+        // and wraps, 0 nothing; the load executes before the wrap
+        stores.delete();
+        stores.push_back(store_at(2048, 8));
+        stores.push_back(store_at(2048, 8, 0));
+        stores.push_back(store_at(2304, 8));
+        stores.push_back(store_at(2048, 8, 0));
+        p_sq_adv = 0;
+        older_stores(stores);
+        alloc(3, 0, 0, 0, 1, 0, x);
+        idx_          = e_id[x];
+        e_pa[x]       = 48'd2048;
+        e_gran0[x]    = e_pa[x][47:3];
+        e_gran1_en[x] = 1'b0;
+        e_bound[x]    = 4;
+        set_done(x, 0);
+        step(2);
+        p_sq_adv = 100;
+        while (m_wraps == wraps) step();
+        #1;
+        if (dut.u_store_window.tbl_valid_reg !== '0) fail("table not cleared by the wrap");
+        if (!e_wrapped[x]) fail("load in flight not marked at the wrap");
+        wait_passed(idx_);
+        if (!replayed.exists(idx_)) fail("wrapped load not replayed");
+        wait_empty();
+        if (m_wraps != wraps + 1) fail("one wrap expected");
+        set_achk(0);
+    endtask
+
+    // ------------------------------------------------------------------------
     // Random traffic
     // ------------------------------------------------------------------------
     task automatic test_random(int cycles);
@@ -1925,6 +2438,9 @@ module tb_replay;
         p_split         = 15;
         p_nocheck       = 10;
         p_filter_change = 1;
+        p_achk_change   = 1;
+        p_drn_writes    = 85;
+        p_drn_near      = 50;
         step(cycles);
         quiet();
         p_done = 100;
@@ -1939,6 +2455,7 @@ module tb_replay;
         n_pass    = 0;
         n_hop     = 0;
         n_taken   = 0;
+        n_saved   = 0;
         if (!$value$plusargs("cycles=%d", seed_cycles)) seed_cycles = 20000;
         do_reset();
         test_filter_tables();
@@ -1959,6 +2476,10 @@ module tb_replay;
         test_flush_in_run();
         test_skip_in_run();
         test_hop_in_run();
+        test_check_decision();
+        test_check_wait();
+        test_check_group();
+        test_seq_wrap();
         test_random(seed_cycles / 2);
         p_alloc    = 60;
         p_done     = 40;
@@ -1974,6 +2495,8 @@ module tb_replay;
         mid_reset();
         test_random(seed_cycles / 10);
         $display("replays %0d squashes %0d passes %0d head-op reads %0d", n_replays, n_squash, n_pass, n_hop);
+        $display("address check: %0d loads saved, %0d sequence wraps", n_saved, m_wraps);
+        if (n_saved == 0 || m_wraps == 0) fail("address check not exercised");
         if (errors != 0) $fatal(1, "FAIL tb_replay: %0d errors", errors);
         $display("PASS tb_replay");
         $finish;
