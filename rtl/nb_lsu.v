@@ -10,6 +10,8 @@ module nb_lsu #(
     parameter SSIT_ENTRIES = 2048,
     parameter LFST_ENTRIES = 64,
     parameter EPOCH_W      = `NB_EPOCH_W,
+    parameter SEQ_W        = `NB_SEQ_W,
+    parameter GRAN_IDX_W   = `NB_GRAN_IDX_W,
     parameter LQ_IDX_W     = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W     = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W     = LQ_IDX_W + 1,
@@ -325,6 +327,9 @@ module nb_lsu #(
     wire                         fill_wrap;
     wire                         rpl_wrap;
     wire                         any_wrap;
+    wire                         seq_wrap;
+    wire                         drn_fire;
+    wire                         drn_writes;
 
     // check window and replay
     wire [3:0]                   win_valid;
@@ -413,6 +418,9 @@ module nb_lsu #(
     wire                         cnt_squash_both;
     wire                         cnt_squash_other;
     wire                         cnt_conflict;
+    wire                         cnt_replay_unres;
+    wire                         cnt_replay_epoch;
+    wire [2:0]                   cnt_check_saved;
 
     // ========================================================================
     // Queue control
@@ -962,14 +970,23 @@ module nb_lsu #(
     // ========================================================================
     // Replay and compare
     // ========================================================================
+    // A store pass is accepted by the store buffer
+    assign drn_fire = drn_valid && drn_ready;
+    assign drn_writes = (drn_kind != `NB_DRN_BARRIER);
+
     nb_lsu_replay #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .SEQ_W     (SEQ_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_replay (
         .clk                 (clk),
         .rst                 (rst),
         .filter              (filter),
+        // The check stays off until the load queue supplies the window
+        // fields below, which are held at zero until then.
+        .achk_en             (1'b0),
         .s_ev_inv_valid      (s_l1ev_inv_valid),
         .s_ev_inv_line       (s_l1ev_inv_line),
         .s_ev_fill_valid     (s_l1ev_fill_valid),
@@ -981,6 +998,12 @@ module nb_lsu #(
         .fill_wrap           (fill_wrap),
         .rpl_wrap            (rpl_wrap),
         .any_wrap            (any_wrap),
+        .drain               (sq_drain),
+        .drn_fire            (drn_fire),
+        .drn_writes          (drn_writes),
+        .drn_line            (drn_line),
+        .drn_mask            (drn_mask),
+        .seq_wrap            (seq_wrap),
         .lq_head_ptr         (lq_head_ptr),
         .lq_tail_ptr         (lq_tail_ptr),
         .sq_head_ptr         (sq_head_ptr),
@@ -1003,6 +1026,11 @@ module nb_lsu #(
         .win_bucket1         (win_bucket1),
         .win_fill            (win_fill),
         .win_rpl             (win_rpl),
+        .win_sq_pos          ({4*SQ_PTR_W{1'b0}}),
+        .win_bound           ({4*SQ_PTR_W{1'b0}}),
+        .win_gran0           ({4*GRAN_IDX_W{1'b0}}),
+        .win_gran1           ({4*GRAN_IDX_W{1'b0}}),
+        .win_gran1_en        (4'b0000),
         .det_tag             (det_tag),
         .det_pa              (det_pa),
         .det_pa_hi           (det_pa_hi),
@@ -1053,7 +1081,10 @@ module nb_lsu #(
         .cnt_squash_unres    (cnt_squash_unres),
         .cnt_squash_epoch    (cnt_squash_epoch),
         .cnt_squash_both     (cnt_squash_both),
-        .cnt_squash_other    (cnt_squash_other)
+        .cnt_squash_other    (cnt_squash_other),
+        .cnt_replay_unres    (cnt_replay_unres),
+        .cnt_replay_epoch    (cnt_replay_epoch),
+        .cnt_check_saved     (cnt_check_saved)
     );
 
     // ========================================================================
@@ -1181,8 +1212,8 @@ module nb_lsu #(
     assign cnt_inc[`NB_CNT_STALL_TLB_MISS*`NB_CNT_INC_W +: `NB_CNT_INC_W] = {2'b00, cnt_tlb_miss};
     assign cnt_inc[`NB_CNT_PRED_CONFLICT*`NB_CNT_INC_W +: `NB_CNT_INC_W]  = {2'b00, cnt_conflict};
     assign cnt_inc[`NB_CNT_SQUASH_OTHER*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_squash_other};
-    assign cnt_inc[`NB_CNT_REPLAY_UNRES*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
-    assign cnt_inc[`NB_CNT_REPLAY_EPOCH*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
-    assign cnt_inc[`NB_CNT_CHECK_SAVED*`NB_CNT_INC_W +: `NB_CNT_INC_W]    = {`NB_CNT_INC_W{1'b0}};
+    assign cnt_inc[`NB_CNT_REPLAY_UNRES*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_replay_unres};
+    assign cnt_inc[`NB_CNT_REPLAY_EPOCH*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_replay_epoch};
+    assign cnt_inc[`NB_CNT_CHECK_SAVED*`NB_CNT_INC_W +: `NB_CNT_INC_W]    = cnt_check_saved;
 
 endmodule

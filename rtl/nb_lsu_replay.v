@@ -162,8 +162,7 @@ module nb_lsu_replay #(
     localparam F_SSIT = F_UNRES_SSIT + SSIT_W;
     localparam F_BUCKET1 = F_SSIT + SSIT_W;
     localparam F_BUCKET0 = F_BUCKET1 + BUCKET_W;
-    localparam F_SAVED = F_BUCKET0 + BUCKET_W;
-    localparam F_UNRES = F_SAVED + 1;
+    localparam F_UNRES = F_BUCKET0 + BUCKET_W;
     localparam F_REORD = F_UNRES + 1;
     localparam F_NOCHECK = F_REORD + 1;
     localparam F_SPLIT = F_NOCHECK + 1;
@@ -171,7 +170,8 @@ module nb_lsu_replay #(
     localparam F_SIZE = F_SIGNED + 1;
     localparam F_OFFSET = F_SIZE + `NB_SIZE_W;
     localparam F_TAG = F_OFFSET + 3;
-    localparam INFO_W = F_TAG + TAG_W;
+    localparam F_SAVED = F_TAG + TAG_W;
+    localparam INFO_W = F_SAVED + 1;
 
     // Change flags, each set by an event since the load executed
     localparam C_SNOOP = 0;
@@ -502,6 +502,7 @@ module nb_lsu_replay #(
     assign r0_older = older_replayed || rpl_taken;
 
     assign r0_info = {
+        check_saved[0] && !win_nocheck[0],
         det_tag,
         det_pa[2:0],
         det_size,
@@ -510,7 +511,6 @@ module nb_lsu_replay #(
         win_nocheck[0],
         win_reord[0],
         first_unres,
-        check_saved[0] && !win_nocheck[0],
         win_bucket0[BUCKET_W-1:0],
         win_bucket1[BUCKET_W-1:0],
         det_ssit,

@@ -8,6 +8,13 @@ module nb_lsu_replay_chk #(
 ) (
     input logic                clk,
     input logic                rst,
+    input logic                achk_en,
+    input logic [         3:0] win_unres,
+    input logic [         3:0] win_nocheck,
+    input logic [         3:0] entry_pass,
+    input logic [         3:0] chk_valid,
+    input logic                r0_load,
+    input logic [         2:0] cnt_check_saved,
     input logic [LQ_PTR_W-1:0] lq_head_ptr,
     input logic [LQ_PTR_W-1:0] lq_tail_ptr,
     input logic [LQ_PTR_W-1:0] rpl_ptr,
@@ -81,6 +88,20 @@ module nb_lsu_replay_chk #(
     assert property (@(posedge clk) disable iff (rst) kill && !flush_valid |=> rpl_ptr == chk_ptr);
 
     // ========================================================================
+    // Address check
+    // ========================================================================
+    // with the check on, a flagged load is passed or selected only with its
+    // table lookup done
+    a_pass_after_check :
+    assert property (@(posedge clk) disable iff (rst)
+        achk_en |-> ((entry_pass & win_unres & ~win_nocheck & ~chk_valid) == 4'b0000));
+    a_select_after_check :
+    assert property (@(posedge clk) disable iff (rst)
+        achk_en && r0_load && win_unres[0] && !win_nocheck[0] |-> chk_valid[0]);
+    a_saved_with_pass :
+    assert property (@(posedge clk) disable iff (rst) cnt_check_saved <= pass_count);
+
+    // ========================================================================
     // Replay port
     // ========================================================================
     a_one_request :
@@ -124,38 +145,45 @@ bind nb_lsu_replay nb_lsu_replay_chk #(
     .LQ_DEPTH(LQ_DEPTH),
     .LQ_PTR_W(LQ_PTR_W)
 ) u_replay_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .lq_head_ptr   (lq_head_ptr),
-    .lq_tail_ptr   (lq_tail_ptr),
-    .rpl_ptr       (rpl_ptr),
-    .chk_ptr       (chk_ptr),
-    .commit_n      (commit_n),
-    .ready_n       (ready_n),
-    .flush_valid   (flush_valid),
-    .m_rp_req_valid(m_rp_req_valid),
-    .m_rp_req_addr (m_rp_req_addr),
-    .m_rp_req_kind (m_rp_req_kind),
-    .hop_rd_valid  (hop_rd_valid),
-    .hop_rd_ready  (hop_rd_ready),
-    .hop_rd_addr   (hop_rd_addr),
-    .hop_rd_kind   (hop_rd_kind),
-    .hop_late_valid(hop_late_valid),
-    .hop_late_tag  (hop_late_tag),
-    .hop_late_data (hop_late_data),
-    .m_late_valid  (m_late_valid),
-    .m_late_tag    (m_late_tag),
-    .m_late_data   (m_late_data),
-    .m_squash_valid(m_squash_valid),
-    .m_squash_tag  (m_squash_tag),
-    .train_valid   (train_valid),
-    .rpl_issue     (rpl_issue),
-    .busy          (busy),
-    .kill          (kill),
-    .s3_mismatch   (s3_mismatch),
-    .late_valid_reg(late_valid_reg),
-    .late_removed  (late_removed),
-    .wait_flush_reg(wait_flush_reg),
-    .hold_reg      (hold_reg),
-    .pass_count    (pass_count)
+    .clk            (clk),
+    .rst            (rst),
+    .achk_en        (achk_en),
+    .win_unres      (win_unres),
+    .win_nocheck    (win_nocheck),
+    .entry_pass     (entry_pass),
+    .chk_valid      (chk_valid),
+    .r0_load        (r0_load),
+    .cnt_check_saved(cnt_check_saved),
+    .lq_head_ptr    (lq_head_ptr),
+    .lq_tail_ptr    (lq_tail_ptr),
+    .rpl_ptr        (rpl_ptr),
+    .chk_ptr        (chk_ptr),
+    .commit_n       (commit_n),
+    .ready_n        (ready_n),
+    .flush_valid    (flush_valid),
+    .m_rp_req_valid (m_rp_req_valid),
+    .m_rp_req_addr  (m_rp_req_addr),
+    .m_rp_req_kind  (m_rp_req_kind),
+    .hop_rd_valid   (hop_rd_valid),
+    .hop_rd_ready   (hop_rd_ready),
+    .hop_rd_addr    (hop_rd_addr),
+    .hop_rd_kind    (hop_rd_kind),
+    .hop_late_valid (hop_late_valid),
+    .hop_late_tag   (hop_late_tag),
+    .hop_late_data  (hop_late_data),
+    .m_late_valid   (m_late_valid),
+    .m_late_tag     (m_late_tag),
+    .m_late_data    (m_late_data),
+    .m_squash_valid (m_squash_valid),
+    .m_squash_tag   (m_squash_tag),
+    .train_valid    (train_valid),
+    .rpl_issue      (rpl_issue),
+    .busy           (busy),
+    .kill           (kill),
+    .s3_mismatch    (s3_mismatch),
+    .late_valid_reg (late_valid_reg),
+    .late_removed   (late_removed),
+    .wait_flush_reg (wait_flush_reg),
+    .hold_reg       (hold_reg),
+    .pass_count     (pass_count)
 );

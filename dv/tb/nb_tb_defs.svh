@@ -21,6 +21,12 @@
 `ifndef NB_TB_EPOCH_W
 `define NB_TB_EPOCH_W      `NB_EPOCH_W
 `endif
+`ifndef NB_TB_SEQ_W
+`define NB_TB_SEQ_W        `NB_SEQ_W
+`endif
+`ifndef NB_TB_GRAN_IDX_W
+`define NB_TB_GRAN_IDX_W   `NB_GRAN_IDX_W
+`endif
 
 `define NB_TB_LQ_IDX_W     $clog2(`NB_TB_LQ_DEPTH)
 `define NB_TB_SQ_IDX_W     $clog2(`NB_TB_SQ_DEPTH)

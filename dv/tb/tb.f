@@ -3,6 +3,7 @@
 +incdir+dv/tb/graph
 syn/models/fakeregfile_128x64.v
 rtl/nb_ram_1r1w.v
+rtl/nb_lsu_gran_hash.v
 rtl/nb_lsu_agu.v
 rtl/nb_lsu_queue_ctrl.v
 rtl/nb_lsu_store_sets.v
@@ -20,6 +21,7 @@ rtl/nb_lsu_store_queue.v
 rtl/nb_lsu_sq_address_pipe.v
 rtl/nb_lsu_sq_search.v
 rtl/nb_lsu_replay_filter.v
+rtl/nb_lsu_store_window.v
 rtl/nb_lsu_replay_cmp.v
 rtl/nb_lsu_replay.v
 rtl/nb_lsu_head_ops.v

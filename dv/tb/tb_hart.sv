@@ -14,7 +14,9 @@ module tb_hart (
       .LQ_DEPTH  (`NB_TB_LQ_DEPTH),
       .SQ_DEPTH  (`NB_TB_SQ_DEPTH),
       .SB_ENTRIES(`NB_TB_SB_ENTRIES),
-      .EPOCH_W   (`NB_TB_EPOCH_W)
+      .EPOCH_W   (`NB_TB_EPOCH_W),
+      .SEQ_W     (`NB_TB_SEQ_W),
+      .GRAN_IDX_W(`NB_TB_GRAN_IDX_W)
   ) dut (
       .clk                     (clk),
       .rst                     (lsu_if.rst),
