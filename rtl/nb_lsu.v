@@ -276,8 +276,8 @@ module nb_lsu #(
     wire [2*EPOCH_W-1:0]         wr_rpl;
     wire [1:0]                   wr_wrapped;
     wire [2*SQ_PTR_W-1:0]        wr_bound;
-    wire [2*`NB_GRAN_IDX_W-1:0]  wr_gran0;
-    wire [2*`NB_GRAN_IDX_W-1:0]  wr_gran1;
+    wire [2*GRAN_IDX_W-1:0]  wr_gran0;
+    wire [2*GRAN_IDX_W-1:0]  wr_gran1;
     wire [1:0]                   wr_gran1_en;
 
     // load pipes to store queue and store buffer
@@ -316,9 +316,7 @@ module nb_lsu #(
     wire [`NB_LINE_BYTES-1:0]    drn_mask;
     wire [`NB_XLEN-1:0]          drn_data;
     wire [`NB_DRN_W-1:0]         drn_kind;
-    // verilator lint_off UNUSEDSIGNAL
     wire                         drn_writes;
-    // verilator lint_on UNUSEDSIGNAL
     wire                         sq_cm_valid;
     wire [`NB_OP_W-1:0]          sq_cm_op;
     wire [`NB_PA_W-1:0]          sq_cm_pa;
@@ -339,9 +337,14 @@ module nb_lsu #(
     wire                         any_wrap;
     wire                         seq_wrap;
     wire                         drn_fire;
-    wire                         drn_writes;
+    wire                         lq_any_wrap;
 
     // check window and replay
+    wire [4*SQ_PTR_W-1:0]        win_sq_pos;
+    wire [4*SQ_PTR_W-1:0]        win_bound;
+    wire [4*GRAN_IDX_W-1:0]      win_gran0;
+    wire [4*GRAN_IDX_W-1:0]      win_gran1;
+    wire [3:0]                   win_gran1_en;
     wire [3:0]                   win_valid;
     wire [3:0]                   win_done;
     wire [3:0]                   win_nocheck;
@@ -540,9 +543,10 @@ module nb_lsu #(
     // Load pipes
     // ========================================================================
     nb_lsu_load_pipe #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_pipe0 (
         .clk              (clk),
         .rst              (rst),
@@ -606,7 +610,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[0]),
         .srch_unres       (srch_unres[0]),
         .srch_unres_ssit  (srch_unres_ssit[0 +: `NB_SSIT_IDX_W]),
-        .srch_bound       ({SQ_PTR_W{1'b0}}),
+        .srch_bound       (srch_bound[0 +: SQ_PTR_W]),
         .pred_ptr         (pred_ptr[0 +: SQ_PTR_W]),
         .pred_pending     (pred_pending[0]),
         .sbs_valid        (sbs_valid[0]),
@@ -620,7 +624,7 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
-        .seq_wrap         (1'b0),
+        .seq_wrap         (seq_wrap),
         .walk_done        (m_tlb_walk_done),
         .sq_head_ptr      (sq_head_ptr),
         .sq_data_valid    (sq_data_valid),
@@ -649,8 +653,8 @@ module nb_lsu #(
         .wr_rpl           (wr_rpl[0 +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[0]),
         .wr_bound         (wr_bound[0 +: SQ_PTR_W]),
-        .wr_gran0         (wr_gran0[0 +: `NB_GRAN_IDX_W]),
-        .wr_gran1         (wr_gran1[0 +: `NB_GRAN_IDX_W]),
+        .wr_gran0         (wr_gran0[0 +: GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[0 +: GRAN_IDX_W]),
         .wr_gran1_en      (wr_gran1_en[0]),
         .fault_valid      (fault_valid[0]),
         .fault_tag        (fault_tag[0 +: `NB_TAG_W]),
@@ -661,9 +665,10 @@ module nb_lsu #(
     );
 
     nb_lsu_load_pipe #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_pipe1 (
         .clk              (clk),
         .rst              (rst),
@@ -727,7 +732,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[1]),
         .srch_unres       (srch_unres[1]),
         .srch_unres_ssit  (srch_unres_ssit[`NB_SSIT_IDX_W +: `NB_SSIT_IDX_W]),
-        .srch_bound       ({SQ_PTR_W{1'b0}}),
+        .srch_bound       (srch_bound[SQ_PTR_W +: SQ_PTR_W]),
         .pred_ptr         (pred_ptr[SQ_PTR_W +: SQ_PTR_W]),
         .pred_pending     (pred_pending[1]),
         .sbs_valid        (sbs_valid[1]),
@@ -741,7 +746,7 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
-        .seq_wrap         (1'b0),
+        .seq_wrap         (seq_wrap),
         .walk_done        (m_tlb_walk_done),
         .sq_head_ptr      (sq_head_ptr),
         .sq_data_valid    (sq_data_valid),
@@ -770,8 +775,8 @@ module nb_lsu #(
         .wr_rpl           (wr_rpl[EPOCH_W +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[1]),
         .wr_bound         (wr_bound[SQ_PTR_W +: SQ_PTR_W]),
-        .wr_gran0         (wr_gran0[`NB_GRAN_IDX_W +: `NB_GRAN_IDX_W]),
-        .wr_gran1         (wr_gran1[`NB_GRAN_IDX_W +: `NB_GRAN_IDX_W]),
+        .wr_gran0         (wr_gran0[GRAN_IDX_W +: GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[GRAN_IDX_W +: GRAN_IDX_W]),
         .wr_gran1_en      (wr_gran1_en[1]),
         .fault_valid      (fault_valid[1]),
         .fault_tag        (fault_tag[`NB_TAG_W +: `NB_TAG_W]),
@@ -785,9 +790,10 @@ module nb_lsu #(
     // Load queue
     // ========================================================================
     nb_lsu_load_queue #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_queue (
         .clk            (clk),
         .rst            (rst),
@@ -871,7 +877,7 @@ module nb_lsu #(
         .sq_res_ptr     (sq_res_ptr),
         .sq_data_valid  (sq_data_valid),
         .sq_data_idx    (sq_data_idx),
-        .any_wrap       (any_wrap),
+        .any_wrap       (lq_any_wrap),
         .win_valid      (win_valid),
         .win_done       (win_done),
         .win_nocheck    (win_nocheck),
@@ -885,14 +891,11 @@ module nb_lsu #(
         .win_bucket1    (win_bucket1),
         .win_fill       (win_fill),
         .win_rpl        (win_rpl),
-        // The address check reads these once the replay unit takes them.
-        /* verilator lint_off PINCONNECTEMPTY */
-        .win_sq_pos     (),
-        .win_bound      (),
-        .win_gran0      (),
-        .win_gran1      (),
-        .win_gran1_en   (),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .win_sq_pos     (win_sq_pos),
+        .win_bound      (win_bound),
+        .win_gran0      (win_gran0),
+        .win_gran1      (win_gran1),
+        .win_gran1_en   (win_gran1_en),
         .det_tag        (det_tag),
         .det_pa         (det_pa),
         .det_pa_hi      (det_pa_hi),
@@ -1016,7 +1019,10 @@ module nb_lsu #(
     // ========================================================================
     // A store pass is accepted by the store buffer
     assign drn_fire = drn_valid && drn_ready;
-    assign drn_writes = (drn_kind != `NB_DRN_BARRIER);
+
+    // A sequence wrap clears the granule table, so loads in flight are marked
+    // as for an epoch wrap and take the unresolved replay
+    assign lq_any_wrap = any_wrap || seq_wrap;
 
     nb_lsu_replay #(
         .LQ_DEPTH  (LQ_DEPTH),
@@ -1028,9 +1034,7 @@ module nb_lsu #(
         .clk                 (clk),
         .rst                 (rst),
         .filter              (filter),
-        // The check stays off until the load queue supplies the window
-        // fields below, which are held at zero until then.
-        .achk_en             (1'b0),
+        .achk_en             (achk_en),
         .s_ev_inv_valid      (s_l1ev_inv_valid),
         .s_ev_inv_line       (s_l1ev_inv_line),
         .s_ev_fill_valid     (s_l1ev_fill_valid),
@@ -1070,11 +1074,11 @@ module nb_lsu #(
         .win_bucket1         (win_bucket1),
         .win_fill            (win_fill),
         .win_rpl             (win_rpl),
-        .win_sq_pos          ({4*SQ_PTR_W{1'b0}}),
-        .win_bound           ({4*SQ_PTR_W{1'b0}}),
-        .win_gran0           ({4*GRAN_IDX_W{1'b0}}),
-        .win_gran1           ({4*GRAN_IDX_W{1'b0}}),
-        .win_gran1_en        (4'b0000),
+        .win_sq_pos          (win_sq_pos),
+        .win_bound           (win_bound),
+        .win_gran0           (win_gran0),
+        .win_gran1           (win_gran1),
+        .win_gran1_en        (win_gran1_en),
         .det_tag             (det_tag),
         .det_pa              (det_pa),
         .det_pa_hi           (det_pa_hi),
