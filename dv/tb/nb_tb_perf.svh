@@ -525,3 +525,4 @@ class nb_tb_target_tests;
 endclass
 
 `include "nb_tb_replay.svh"
+`include "directed/nb_tb_directed_achk.svh"

@@ -316,13 +316,15 @@ class nb_tb_achk_forward extends nb_tb_achk_base;
   endfunction
 
   // Older unresolved store to the same bytes, then a younger one to other bytes of the
-  // granule, then a younger one to the same bytes
+  // granule, then a younger one to the same bytes. An older load issued last keeps the
+  // forwarding store from committing, so that it stays in the SQ.
   virtual function void build_case(int phase);
     bit [63:0] vaddr;
     for (int k = 0; k < 3; k++)
       for (int n = 0; n < EACH; n++) begin
         vaddr = new_line() + 64'(8 * ((n + 2 * phase) % 8));
         begin_group();
+        void'(timed_load(new_line() + 64'(8 * n), `NB_SZ_DOUBLE, BASE + LATE + 2));
         case (k)
           0: begin
             void'(timed_store(vaddr, `NB_SZ_DOUBLE, BASE + LATE));
@@ -517,8 +519,9 @@ class nb_tb_achk_wrap extends nb_tb_achk_base;
 `endif
   localparam int NUMBERS     = 1 << SEQ_W;
   localparam int ROUNDS      = 2;
-  localparam int FLAGGED     = 24;
-  localparam int LATE_SECOND = 40;
+  localparam int FLAGGED     = 40;
+  localparam int WRAP_AT     = 20;
+  localparam int LATE_SECOND = 48;
 
   int        sq_ops;
   int        wrap_store[$];
@@ -556,10 +559,11 @@ class nb_tb_achk_wrap extends nb_tb_achk_base;
       end
 
       // Late store on that number, a later store, loads flagged by both, and last the stale
-      // load, issued first, so that its squash removes none of the flagged loads
+      // load, issued first, so that its squash removes none of the flagged loads. The
+      // flagged loads go on issuing until the wrap store has committed.
       stale = new_line() + 64'(8 * r);
       begin_group();
-      wrap_store.push_back(timed_store(stale, `NB_SZ_DOUBLE, BASE + 8));
+      wrap_store.push_back(timed_store(stale, `NB_SZ_DOUBLE, BASE + WRAP_AT));
       count_sq(wrap_store[$]);
       count_sq(timed_store(new_line(), `NB_SZ_DOUBLE, BASE + LATE_SECOND));
       loads.delete();
