@@ -61,6 +61,12 @@ PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.ts
 PROG_RATE_TESTS := memmove.rvwmo.113 list_walk.rvwmo.114 store_loop.rvwmo.115 \
               atomic_counter.rvwmo.116 producer_consumer.rvwmo.117
 
+# Block copies whose offsets, distance and length each seed draws
+PROG_TESTS += copy_align.rvwmo.201 copy_align.tso.202 copy_align.rvwmo.203 copy_align.tso.204 \
+              copy_align.rvwmo.205 copy_align.tso.206
+PROG_RATE_TESTS += copy_align.rvwmo.211 copy_align.rvwmo.212 copy_align.rvwmo.213 \
+              copy_align.rvwmo.214 copy_align.rvwmo.215 copy_align.rvwmo.216
+
 # Two harts: random traffic under each filter, the replay-rate target, and every litmus shape
 # at the simulation's own count of runs
 TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all.rvwmo.44 \
@@ -75,6 +81,14 @@ TOP_TESTS  += dr03_fence_tso.rvwmo.71 dr03_fence_tso.tso.72 dr05_tso_mp.tso.73 \
               sr2_spin.rvwmo.77 sr2_spin.tso.78 cross_inv.rvwmo.79 cross_inv.tso.80 \
               compare_inv_flush.rvwmo.81 compare_inv_flush.tso.82 write_restore.rvwmo.83 \
               write_restore.tso.84 pred_flushed.rvwmo.85 pred_flushed.tso.86
+
+# Address check of the unresolved flag, each case with the check off and then on
+TOP_TESTS  += achk_dr15.rvwmo.141 achk_dr15.tso.142 achk_dr16.rvwmo.143 achk_dr16.tso.144 \
+              achk_dr19.rvwmo.145 achk_dr19.tso.146 achk_granule.rvwmo.147 achk_granule.tso.148 \
+              achk_same_granule.rvwmo.149 achk_same_granule.tso.150 achk_overlap.rvwmo.151 \
+              achk_overlap.tso.152 achk_forward.rvwmo.153 achk_forward.tso.154 \
+              achk_wrap.rvwmo.155 achk_wrap.tso.156 achk_toggle.rvwmo.157 achk_toggle.tso.158 \
+              achk_flush.rvwmo.159 achk_flush.tso.160
 
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
@@ -126,7 +140,7 @@ PROG_TRACE  = $(PROG_DIR)/$(basename $(notdir $(PROG))).trace
 single:
 	@mkdir -p $(BUILD)/single
 	$(if $(PROG),$(if $(PROG_SRC),,$(error no program $(PROG))))
-	$(if $(PROG),python3 dv/tests/trace.py --check --out $(PROG_DIR) $(PROG_SRC))
+	$(if $(PROG),python3 dv/tests/trace.py --check --seed $(or $(SEED),1) --out $(PROG_DIR) $(PROG_SRC))
 	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
 	  +TEST=$(or $(TEST),$(if $(PROG),prog_rate,$(if $(LITMUS),litmus,mp_random))) \
 	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
@@ -174,13 +188,17 @@ top_seed = $(word 3,$(subst ., ,$(1)))
 top_args = $(if $(filter random_state,$(call top_name,$(1))),+TEST=random $(call SIM_RANDOM_STATE,$(call top_seed,$(1)),nb_lsu),+TEST=$(call top_name,$(1))) \
            +MODE=$(call top_mode,$(1))
 
+# The wrap case runs the sequence counter at the narrowest width that covers the SQ
+ACHK_SEQ_W := 7
+top_args  += $(if $(filter achk_wrap,$(call top_name,$(1))),$(call SIM_DEFINE,NB_TB_SEQ_W=$(ACHK_SEQ_W)))
+
 $(BUILD)/test/top.%.result:
 	@mkdir -p $(BUILD)/test
 	@rc=0; $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$*),$(SVA_FILES) $(call top_args,$*)) > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/top.$*,top.$*)
 
 # Each run builds its own trace, so that runs of one program never share files
-prog_run = python3 dv/tests/trace.py --check --out $(BUILD)/test/$(1).$(2) \
+prog_run = python3 dv/tests/trace.py --check --seed $(call top_seed,$(2)) --out $(BUILD)/test/$(1).$(2) \
              dv/tests/cases/$(call top_name,$(2)).S && \
            $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(SVA_FILES) +TEST=$(1) \
              +MODE=$(call top_mode,$(2)) +PROG=$(BUILD)/test/$(1).$(2)/$(call top_name,$(2)).trace)

@@ -5,6 +5,7 @@
 
 import argparse
 import pathlib
+import random
 import re
 import shutil
 import struct
@@ -20,6 +21,7 @@ ARCH_FLAGS     = ["-march=rv64imac", "-mabi=lp64"]
 LINK_FLAGS     = ["-nostdlib", "-nostartfiles", "-static", "-Wl,--build-id=none"]
 LOG_ITEMS      = "in_asm,exec,cpu,nochain"
 RUN_TIMEOUT    = 120
+DRAW_LINE      = re.compile(r"^#\s+draw\s+(\w+)\s+(range|choice)\s+(.+)$")
 MEM_LINE_BYTES = 16
 MASK_64        = (1 << 64) - 1
 
@@ -59,9 +61,35 @@ def find_tool(name):
     return path
 
 
-def build(source, out_dir, gcc):
+def draws(source, seed):
+    """Values named by the program's '# draw' lines, drawn from the seed."""
+    generator = random.Random(seed)
+    values = {}
+    for line in source.read_text().splitlines():
+        match = DRAW_LINE.match(line.strip())
+        if match is None:
+            continue
+        name, kind, text = match.groups()
+        try:
+            numbers = [int(word, 0) for word in text.split()]
+        except ValueError:
+            raise TraceError(f"{source.name}: draw of {name} has a value that is not a number")
+        if kind == "range":
+            if len(numbers) != 2 or numbers[0] > numbers[1]:
+                raise TraceError(f"{source.name}: draw of {name} needs a low and a high value")
+            values[name] = generator.randint(numbers[0], numbers[1])
+        elif not numbers:
+            raise TraceError(f"{source.name}: draw of {name} has no choices")
+        else:
+            values[name] = generator.choice(numbers)
+    return values
+
+
+def build(source, out_dir, gcc, defines):
     elf = out_dir / (source.stem + ".elf")
-    command = [gcc, *ARCH_FLAGS, *LINK_FLAGS, "-T", str(LINK_SCRIPT), "-o", str(elf), str(source)]
+    macros = [f"-D{name}={value}" for name, value in defines.items()]
+    command = [gcc, *ARCH_FLAGS, *LINK_FLAGS, *macros, "-T", str(LINK_SCRIPT), "-o", str(elf),
+               str(source)]
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         raise TraceError(f"build of {source} failed:\n{result.stderr}")
@@ -516,6 +544,8 @@ def main():
     parser.add_argument("--out", type=pathlib.Path, default=pathlib.Path("build/prog"),
                         help="folder for the executable, log and trace")
     parser.add_argument("--check", action="store_true", help="replay every trace against its image")
+    parser.add_argument("--seed", type=int, default=1,
+                        help="seed of the values that a program draws")
     parser.add_argument("--gcc", default="riscv64-unknown-elf-gcc")
     parser.add_argument("--qemu", default="qemu-riscv64")
     args = parser.parse_args()
@@ -529,7 +559,11 @@ def main():
                 continue
             gcc, qemu = find_tool(args.gcc), find_tool(args.qemu)
             args.out.mkdir(parents=True, exist_ok=True)
-            elf   = build(source, args.out, gcc)
+            defines = draws(source, args.seed)
+            if defines:
+                drawn = " ".join(f"{name}={value}" for name, value in defines.items())
+                print(f"{source.stem}: seed {args.seed} draws {drawn}")
+            elf   = build(source, args.out, gcc, defines)
             log   = args.out / (source.stem + ".log")
             trace = args.out / (source.stem + ".trace")
             emulate(elf, log, qemu)
