@@ -540,6 +540,7 @@ module nb_lsu_replay_rule_sva #(
     input logic                  clk,
     input logic                  rst,
     input logic [           1:0] filter,
+    input logic                  achk_en,
     input logic                  inv_valid,
     input logic [          41:0] inv_line,
     input logic                  fill_valid,
@@ -705,6 +706,16 @@ module nb_lsu_replay_rule_sva #(
         end
     end
 
+    logic achk_recent;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            achk_recent <= 1'b0;
+        end else begin
+            achk_recent <= achk_en || (achk_recent && (head_ptr != tail_ptr));
+        end
+    end
+
     always_comb begin
         pass_ok = 1'b1;
         for (int k = 0; k < 4; k++) begin
@@ -714,11 +725,13 @@ module nb_lsu_replay_rule_sva #(
             e       = (chk_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
             changed = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[e] :
                       (filter == `NB_FILTER_NUS_NRM) ? fill_seen[e] : 1'b1;
+            // While the address check is on, or was on since the load queue
+            // last emptied, the unresolved term is the check's own property.
             // the window shows the checked entries themselves while nothing is in flight
             if (rpl_ptr == chk_ptr) begin
-                need = !win_nocheck[k] && (win_reord[k] || rpl_seen[e]) && (win_unres[k] || changed);
+                need = !win_nocheck[k] && (win_reord[k] || rpl_seen[e]) && ((win_unres[k] && !(achk_en || achk_recent)) || changed);
             end else begin
-                need = !seen_nocheck[e] && (seen_reord[e] || rpl_seen[e]) && (seen_unres[e] || changed);
+                need = !seen_nocheck[e] && (seen_reord[e] || rpl_seen[e]) && ((seen_unres[e] && !(achk_en || achk_recent)) || changed);
             end
             pass_need[k] = need;
             if ((k < pass_count) && !remove[e] && need && !(got_lo[e] && (!split[e] || got_hi[e]))) begin
@@ -786,6 +799,7 @@ bind nb_lsu nb_lsu_replay_rule_sva #(
     .clk           (clk),
     .rst           (rst),
     .filter        (u_replay.filter),
+    .achk_en       (u_replay.achk_en),
     .inv_valid     (s_l1ev_inv_valid),
     .inv_line      (s_l1ev_inv_line),
     .fill_valid    (s_l1ev_fill_valid),
