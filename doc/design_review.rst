@@ -259,12 +259,12 @@ them counts as passing.
      - The proof with the check on, as first worded, was too strong (a store older than the forwarding store need not cause a replay) and too weak (it kept the reordered condition, so in-order loads were unchecked), and a check that is on at reset breaks the requirements' property as worded.
      - Unsound proof
      - The check is off at reset. With it off, the property as worded. With it on, the property over every load bounded by the forwarding store, plus the numbering invariant, with FENCE.TSO and split accesses in the harness.
-     - ``make formal`` proves the property with the check off (replay proof). The property with the check on and the numbering invariant are not yet written, so this finding is not covered.
+     - Not covered. ``make formal`` checks the replay rule as worded, without the address check, to depth 12 only (known issue NB-1). The property with the check on and the numbering invariant are not yet written.
    * - DR-18
      - A copy with dst = src + 0x1080 puts store i-16 and load i on one page offset, so a hash of page-offset bits sends every flagged load to a hit, whatever the table size.
      - Target missed
      - The hash takes the whole physical granule address. The bound is the later of the store after the forwarding store and the oldest older unresolved store.
-     - ``prog_rate.copy_align.rvwmo.211`` to ``.216`` (random source and destination alignments and distances, replays per thousand loads, target 50) and ``prog.copy_align`` in both modes (seeds 201 to 206).
+     - ``prog_rate.copy_align.rvwmo.211``, ``.212``, ``.213``, ``.214``, ``.215`` and ``.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only).
    * - DR-19
      - A split ``sd`` at X+60 and a younger ``lw`` at X+64 issue together. The load's L2 search meets the store's first pass in S2 and counts the store as resolved, so the load reads stale bytes with its unresolved flag clear.
      - Data corruption
