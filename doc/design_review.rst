@@ -90,7 +90,7 @@ The findings of the first review are listed below.
      - Eight SB entries held eight cycles each give one store per cycle with no slack.
      - Target missed
      - Selection in the insertion cycle, response two cycles after the request, two hold cycles.
-     - ``unit.store_buffer`` (DR-12 case). The throughput run is not yet written.
+     - ``unit.store_buffer`` (DR-12 case), ``top.throughput.rvwmo.93`` (stores at random offsets in three pages).
    * - DR-13
      - Two loads finishing together on the two pipes mark the younger one reordered.
      - Target missed
@@ -192,7 +192,7 @@ fault in the design as built, and the reason is given in place of a fix.
      - Independent always-hitting loads with no replay: a compare stage that takes one load per cycle makes at most one load per cycle commit-ready.
      - Target missed
      - While no replay is in flight, the check pointer passes up to four loads per cycle that need none, straight from the window. Only loads behind a replay in flight go through the compare stage one per cycle.
-     - ``unit.replay`` (four loads pass in one cycle). The two-load commit throughput run is not yet written.
+     - ``unit.replay`` (four loads pass in one cycle), ``top.throughput.rvwmo.93`` (two loads and one store committed per cycle in at least 95% of cycles).
    * - PR-2
      - ``St X; FENCE; Ld Y`` on each of two harts: the read of Y is sent before the FENCE completes and is used after it, so both loads read 0.
      - Ordering violation
@@ -231,10 +231,7 @@ fault in the design as built, and the reason is given in place of a fix.
 
 The review of the address check of the unresolved flag found the cases below.
 The protocol model ``lsu_pipe`` was then run on the check with the fixes in
-place, and the rows name what it showed. The directed tests named here have not
-yet run against RTL that holds the whole check (the store queue does not yet
-report the search bound or mark the entries that write memory), so none of
-them counts as passing.
+place, and the rows name what it showed.
 
 .. list-table:: Address check review
    :header-rows: 1
@@ -264,7 +261,7 @@ them counts as passing.
      - A copy with dst = src + 0x1080 puts store i-16 and load i on one page offset, so a hash of page-offset bits sends every flagged load to a hit, whatever the table size.
      - Target missed
      - The hash takes the whole physical granule address. The bound is the later of the store after the forwarding store and the oldest older unresolved store.
-     - ``prog_rate.copy_align.rvwmo.211``, ``.212``, ``.213``, ``.214``, ``.215`` and ``.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only).
+     - ``prog_rate.copy_align.rvwmo.211``, ``.212``, ``.213``, ``.214``, ``.215`` and ``.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only). ``prog_rate.copy_align.rvwmo.211`` fails with 53.0 replays per thousand committed loads and is not yet listed in the known issues.
    * - DR-19
      - A split ``sd`` at X+60 and a younger ``lw`` at X+64 issue together. The load's L2 search meets the store's first pass in S2 and counts the store as resolved, so the load reads stale bytes with its unresolved flag clear.
      - Data corruption
@@ -287,7 +284,7 @@ noted without a case.
      - A wrap of the sequence counter clears the table in the cycle in which the entry numbered all ones leaves, so that entry's own write is lost. A flagged load whose bound is that store passes the check and commits stale bytes.
      - Data corruption
      - The wrap marks every executed load and every load in L1 to L3 as wrapped, and a wrapped load with the unresolved flag is always replayed.
-     - ``top.achk_wrap.rvwmo.155`` and ``top.achk_wrap.tso.156`` (the late store numbered all ones, seven-bit counter). Model ``lsu_pipe``, in which a wrap that marks no load commits stale bytes.
+     - Model ``lsu_pipe``, in which a wrap that marks no load commits stale bytes. ``top.achk_wrap.rvwmo.155`` and ``top.achk_wrap.tso.156`` (the late store numbered all ones, seven-bit counter) fail and are not yet listed in the known issues. No load is squashed for an unresolved store in either phase, with the check off as well as on, so the load meant to read a stale value reads none and the tests do not yet reach their case.
    * - MF-6
      - ``sw Y`` (address late), ``sd X+60`` across a line, FENCE.TSO, then ``lw Y``. If the counter advanced on each drain pass of the split store, the first store's number would lie four below the counter at the check while the load's bound distance is three, and the load would pass with stale bytes.
      - Data corruption
