@@ -27,6 +27,8 @@ module nb_lsu_store_queue_chk #(
     input logic [                 1:0] srch_wait,
     input logic [      2*SQ_PTR_W-1:0] srch_wait_ptr,
     input logic [                 1:0] srch_wait_data,
+    input logic [                 1:0] srch_unres,
+    input logic [      2*SQ_PTR_W-1:0] srch_bound,
     input logic                        res_valid,
     input logic [        SQ_PTR_W-1:0] res_ptr,
     input logic                        fault_valid,
@@ -37,6 +39,7 @@ module nb_lsu_store_queue_chk #(
     input logic [  `NB_LINE_BYTES-1:0] drn_mask,
     input logic [        `NB_XLEN-1:0] drn_data,
     input logic [       `NB_DRN_W-1:0] drn_kind,
+    input logic                        drn_writes,
     input logic                        drain,
 
     // entry state
@@ -165,6 +168,18 @@ module nb_lsu_store_queue_chk #(
         a_wait_data :
         assert property (@(posedge clk) disable iff (rst) srch_wait_data[p] |-> srch_wait[p]);
 
+        // bound inside the older stores, zero without the unresolved flag
+        wire [SQ_PTR_W-1:0] bound = srch_bound[p*SQ_PTR_W+:SQ_PTR_W];
+
+        a_bound_idle :
+        assert property (@(posedge clk) disable iff (rst) !srch_unres[p] |-> bound == '0);
+
+        a_bound_range :
+        assert property (@(posedge clk) disable iff (rst)
+            srch_unres[p] |-> (bound <= ptr_dist(
+            l3_head[p], l3_pos[p]
+        )) && (srch_fwd[p] || bound != '0));
+
         a_result_needs_search :
         assert property (@(posedge clk) disable iff (rst) (srch_fwd[p] || srch_wait[p]) |-> $past(
             srch_valid[p]
@@ -188,6 +203,10 @@ module nb_lsu_store_queue_chk #(
     a_drain_order :
     assert property (@(posedge clk) disable iff (rst)
         (drn_valid && drain_ptr_ok) |-> head_ptr == drain_ptr);
+
+    a_drain_writes :
+    assert property (@(posedge clk) disable iff (rst)
+        drn_writes |-> drn_valid && (drn_kind != `NB_DRN_BARRIER));
 
     a_drain_handshake :
     assert property (@(posedge clk) disable iff (rst) drain |-> drn_valid && drn_ready);
@@ -244,6 +263,8 @@ bind nb_lsu_store_queue nb_lsu_store_queue_chk #(
     .srch_wait     (srch_wait),
     .srch_wait_ptr (srch_wait_ptr),
     .srch_wait_data(srch_wait_data),
+    .srch_unres    (srch_unres),
+    .srch_bound    (srch_bound),
     .res_valid     (res_valid),
     .res_ptr       (res_ptr),
     .fault_valid   (fault_valid),
@@ -254,6 +275,7 @@ bind nb_lsu_store_queue nb_lsu_store_queue_chk #(
     .drn_mask      (drn_mask),
     .drn_data      (drn_data),
     .drn_kind      (drn_kind),
+    .drn_writes    (drn_writes),
     .drain         (drain),
     .valid_reg     (valid_reg),
     .plain_reg     (plain_reg),
