@@ -114,7 +114,7 @@ module nb_lsu_sq_address_pipe #(
     endfunction
 
     // ========================================================================
-    // Store-address pipe, S0: issue and address add
+    // Store-address pipe, S0: issue and address checks
     // ========================================================================
     reg                   sta_ready_reg;
     reg                   std_ready_reg;
@@ -123,7 +123,7 @@ module nb_lsu_sq_address_pipe #(
     wire                  s0_live;
     wire                  s0_atomic;
     wire                  s0_cross;
-    wire [      VA_W-1:0] s0_va;
+    wire [      VA_W-1:0] s0_sum;
     wire                  s0_line_cross;
     wire [LINE_BYTES-1:0] s0_mask_lo;
     wire [LINE_BYTES-1:0] s0_mask_hi;
@@ -143,8 +143,9 @@ module nb_lsu_sq_address_pipe #(
 
     // S1 forms the second-half address and checks the canonical form of
     // every request, re-issues included, so these two add-stage results are
-    // not used here.
+    // not used here. The address itself comes from the prefix adder below.
     // verilator lint_off UNUSEDSIGNAL
+    wire [      VA_W-1:0] s0_va;
     wire [      VA_W-1:0] s0_va_hi;
     wire                  s0_noncanon;
     // verilator lint_on UNUSEDSIGNAL
@@ -172,6 +173,45 @@ module nb_lsu_sq_address_pipe #(
         .xl_fault     (xl_fault),
         .xl_cause     (xl_cause)
     );
+
+    // ========================================================================
+    // Store-address pipe, S0: address add
+    // ========================================================================
+    // The add is written out as a Kogge-Stone prefix tree. Synthesis maps a
+    // plain add here to a ripple chain that misses the S0 budget after the
+    // input delay of the issue port.
+    localparam SUM_LEVELS = $clog2(VA_W);
+
+    wire [(SUM_LEVELS+1)*VA_W-1:0] sum_gen;
+    wire [(SUM_LEVELS+1)*VA_W-1:0] sum_prop;
+    wire [              VA_W-1:0] sum_half;
+    wire [              VA_W-1:0] sum_carry;
+
+    assign sum_gen[0+:VA_W]  = s_sta_base[VA_W-1:0] & s_sta_offset[VA_W-1:0];
+    assign sum_prop[0+:VA_W] = s_sta_base[VA_W-1:0] ^ s_sta_offset[VA_W-1:0];
+
+    genvar lv;
+    genvar bt;
+    generate
+        for (lv = 0; lv < SUM_LEVELS; lv = lv + 1) begin : g_sum_level
+            for (bt = 0; bt < VA_W; bt = bt + 1) begin : g_sum_bit
+                if (bt >= (1 << lv)) begin : g_merge
+                    assign sum_gen[(lv+1)*VA_W+bt]  = sum_gen[lv*VA_W+bt] |
+                                                      (sum_prop[lv*VA_W+bt] &
+                                                       sum_gen[lv*VA_W+bt-(1<<lv)]);
+                    assign sum_prop[(lv+1)*VA_W+bt] = sum_prop[lv*VA_W+bt] &
+                                                      sum_prop[lv*VA_W+bt-(1<<lv)];
+                end else begin : g_pass
+                    assign sum_gen[(lv+1)*VA_W+bt]  = sum_gen[lv*VA_W+bt];
+                    assign sum_prop[(lv+1)*VA_W+bt] = sum_prop[lv*VA_W+bt];
+                end
+            end
+        end
+    endgenerate
+
+    assign sum_half  = sum_prop[0+:VA_W];
+    assign sum_carry = {sum_gen[SUM_LEVELS*VA_W+:VA_W-1], 1'b0};
+    assign s0_sum    = sum_half ^ sum_carry;
 
     assign s0_fire   = s_sta_valid & sta_ready_reg;
     assign s0_live   = s0_fire & ~(flush_valid & younger_eq(s_sta_tag, flush_tag, head_tag));
@@ -269,7 +309,9 @@ module nb_lsu_sq_address_pipe #(
     reg                   s1_more_reg;
     reg  [  SQ_IDX_W-1:0] s1_idx_reg;
     reg  [     TAG_W-1:0] s1_tag_reg;
-    reg  [      VA_W-1:0] s1_va_reg;
+    reg  [      VA_W-1:0] s1_sum_reg;
+    reg  [      VA_W-1:0] s1_alt_va_reg;
+    reg                   s1_sum_sel_reg;
     reg                   s1_new_reg;
     reg                   s1_misaligned_reg;
     reg  [LINE_BYTES-1:0] s1_mask_lo_reg;
@@ -281,51 +323,56 @@ module nb_lsu_sq_address_pipe #(
 
     assign s1_live     = s1_valid_reg &
                          ~(flush_valid & younger_eq(s1_tag_reg, flush_tag, head_tag));
-    assign s1_noncanon = ~((&s1_va_reg[VA_W-1:CANON_MSB]) | ~(|s1_va_reg[VA_W-1:CANON_MSB]));
-    assign s1_va_hi    = {s1_va_reg[VA_W-1:OFF_W] + 1'b1, {OFF_W{1'b0}}};
+    assign s1_va       = s1_sum_sel_reg ? s1_sum_reg : s1_alt_va_reg;
+    assign s1_noncanon = ~((&s1_va[VA_W-1:CANON_MSB]) | ~(|s1_va[VA_W-1:CANON_MSB]));
+    assign s1_va_hi    = {s1_va[VA_W-1:OFF_W] + 1'b1, {OFF_W{1'b0}}};
 
     always @(posedge clk) begin
         if (rst) begin
-            s1_valid_reg <= 1'b0;
-            s1_more_reg  <= 1'b0;
-            s1_new_reg   <= 1'b0;
+            s1_valid_reg   <= 1'b0;
+            s1_more_reg    <= 1'b0;
+            s1_new_reg     <= 1'b0;
+            s1_sum_sel_reg <= 1'b0;
         end else begin
-            s1_valid_reg <= s0_live | (s1_live & s1_more_reg) | rei_live;
-            s1_more_reg  <= s0_live & s0_cross;
-            s1_new_reg   <= s0_live;
+            s1_valid_reg   <= s0_live | (s1_live & s1_more_reg) | rei_live;
+            s1_more_reg    <= s0_live & s0_cross;
+            s1_new_reg     <= s0_live;
+            s1_sum_sel_reg <= s0_live;
         end
         s1_mask_lo_reg <= s0_mask_lo;
         s1_mask_hi_reg <= s0_mask_hi;
+
+        // The sum is registered on its own and selected after the register,
+        // so no mux sits between the S0 adder and its flops.
+        s1_sum_reg     <= s0_sum;
 
         // new op, second half, or re-issue
         if (s0_live) begin
             s1_hi_reg         <= 1'b0;
             s1_idx_reg        <= s_sta_sq_idx;
             s1_tag_reg        <= s_sta_tag;
-            s1_va_reg         <= s0_va;
             s1_misaligned_reg <= s0_misaligned;
         end else if (s1_more_reg) begin
             s1_hi_reg         <= 1'b1;
-            s1_va_reg         <= s1_va_hi;
+            s1_alt_va_reg     <= s1_va_hi;
             s1_misaligned_reg <= 1'b0;
         end else begin
             s1_hi_reg         <= rei_hi_reg;
             s1_idx_reg        <= rei_idx_reg;
             s1_tag_reg        <= rei_tag;
-            s1_va_reg         <= rei_hi_reg ? rei_va_hi : rei_va_lo;
+            s1_alt_va_reg     <= rei_hi_reg ? rei_va_hi : rei_va_lo;
             s1_misaligned_reg <= 1'b0;
         end
     end
 
     assign m_tlb_req_valid = s1_valid_reg;
-    assign m_tlb_req_vaddr = s1_va_reg;
+    assign m_tlb_req_vaddr = s1_va;
     assign m_tlb_req_store = 1'b1;
 
     // first S1 pass of a new op writes its VA and masks
     assign s1_write        = s1_live & s1_new_reg;
     assign s1_idx          = s1_idx_reg;
     assign s1_split        = s1_more_reg;
-    assign s1_va           = s1_va_reg;
     assign s1_mask_lo      = s1_mask_lo_reg;
     assign s1_mask_hi      = s1_mask_hi_reg;
 
@@ -341,7 +388,7 @@ module nb_lsu_sq_address_pipe #(
         s2_hi_reg         <= s1_hi_reg;
         s2_idx_reg        <= s1_idx_reg;
         s2_tag_reg        <= s1_tag_reg;
-        s2_va_reg         <= s1_va_reg;
+        s2_va_reg         <= s1_va;
         s2_misaligned_reg <= s1_misaligned_reg;
         s2_noncanon_reg   <= s1_noncanon;
     end
@@ -357,13 +404,19 @@ module nb_lsu_sq_address_pipe #(
 
     reg [SQ_DEPTH-1:0] s2_sel;
 
+    // The entry decode leaves the flush out, to keep the flush compare off
+    // the load search and the entry flops. A flushed pass can only update
+    // an entry that the same flush removes, and every load that sees such
+    // a store in its search is at or after the flush tag and is removed
+    // too. Only the resolve and fault events apply the flush.
+    //
     // A second half that faults while the first is still untranslated is
     // parked instead, so the fault of the lower address is the one reported.
     always @* begin : b_s2_decode
         integer si;
 
         for (si = 0; si < SQ_DEPTH; si = si + 1) begin
-            s2_sel[si]      = s2_live & (s2_idx_reg == si[SQ_IDX_W-1:0]) &
+            s2_sel[si]      = s2_valid_reg & (s2_idx_reg == si[SQ_IDX_W-1:0]) &
                               valid[si] & ~fault[si];
             s2_hit_lo[si]   = s2_sel[si] & s2_hit & ~s2_hi_reg;
             s2_hit_hi[si]   = s2_sel[si] & s2_hit & s2_hi_reg;
@@ -378,9 +431,9 @@ module nb_lsu_sq_address_pipe #(
         end
     end
 
-    assign res_valid   = |s2_resolves;
+    assign res_valid   = s2_live & (|s2_resolves);
     assign res_ptr     = {wrap[s2_idx_reg], s2_idx_reg};
-    assign fault_valid = |s2_fault;
+    assign fault_valid = s2_live & (|s2_fault);
     assign fault_tag   = s2_tag_reg;
     assign fault_cause = xl_cause;
     assign fault_vaddr = s2_va_reg;

@@ -20,6 +20,7 @@ module nb_lsu_store_queue_chk #(
     input logic [      4*SQ_PTR_W-1:0] alloc_ptr,
     input logic [        SQ_PTR_W-1:0] head_ptr,
     input logic [        SQ_PTR_W-1:0] cmt_ptr,
+    input logic                        flush_valid,
     input logic [                 1:0] srch_valid,
     input logic [2*`NB_LINE_BYTES-1:0] srch_mask,
     input logic [      2*SQ_PTR_W-1:0] srch_sq_pos,
@@ -155,12 +156,15 @@ module nb_lsu_store_queue_chk #(
             l3_head[p], l3_pos[p]
         ));
 
-        // forward only from a plain covering store with its data
+        // Forward only from a plain covering store with its data. The search
+        // takes the S2 pass without the flush, so a store removed in the L2
+        // cycle may still forward, to a load that the same flush removes.
         a_fwd_cover :
         assert property (@(posedge clk) disable iff (rst)
-            srch_fwd[p] |-> plain_reg[idx] && !split_reg[idx] &&
-                            !io_reg[idx] && !fault_reg[idx] && lo_ok_reg[idx] &&
-                            data_ok_reg[idx] && ((l3_mask[p] & ~mask_lo_reg[idx]) == '0));
+            srch_fwd[p] |-> ($past(flush_valid) && !valid_reg[idx]) ||
+                            (plain_reg[idx] && !split_reg[idx] &&
+                             !io_reg[idx] && !fault_reg[idx] && lo_ok_reg[idx] &&
+                             data_ok_reg[idx] && ((l3_mask[p] & ~mask_lo_reg[idx]) == '0)));
 
         a_fwd_or_wait :
         assert property (@(posedge clk) disable iff (rst) !(srch_fwd[p] && srch_wait[p]));
@@ -256,6 +260,7 @@ bind nb_lsu_store_queue nb_lsu_store_queue_chk #(
     .alloc_ptr     (alloc_ptr),
     .head_ptr      (head_ptr),
     .cmt_ptr       (cmt_ptr),
+    .flush_valid   (flush_valid),
     .srch_valid    (srch_valid),
     .srch_mask     (srch_mask),
     .srch_sq_pos   (srch_sq_pos),
