@@ -10,6 +10,8 @@ module nb_lsu #(
     parameter SSIT_ENTRIES = 2048,
     parameter LFST_ENTRIES = 64,
     parameter EPOCH_W      = `NB_EPOCH_W,
+    parameter SEQ_W        = `NB_SEQ_W,
+    parameter GRAN_IDX_W   = `NB_GRAN_IDX_W,
     parameter LQ_IDX_W     = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W     = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W     = LQ_IDX_W + 1,
@@ -273,6 +275,10 @@ module nb_lsu #(
     wire [2*EPOCH_W-1:0]         wr_fill;
     wire [2*EPOCH_W-1:0]         wr_rpl;
     wire [1:0]                   wr_wrapped;
+    wire [2*SQ_PTR_W-1:0]        wr_bound;
+    wire [2*GRAN_IDX_W-1:0]  wr_gran0;
+    wire [2*GRAN_IDX_W-1:0]  wr_gran1;
+    wire [1:0]                   wr_gran1_en;
 
     // load pipes to store queue and store buffer
     wire [1:0]                   srch_valid;
@@ -310,9 +316,7 @@ module nb_lsu #(
     wire [`NB_LINE_BYTES-1:0]    drn_mask;
     wire [`NB_XLEN-1:0]          drn_data;
     wire [`NB_DRN_W-1:0]         drn_kind;
-    // verilator lint_off UNUSEDSIGNAL
     wire                         drn_writes;
-    // verilator lint_on UNUSEDSIGNAL
     wire                         sq_cm_valid;
     wire [`NB_OP_W-1:0]          sq_cm_op;
     wire [`NB_PA_W-1:0]          sq_cm_pa;
@@ -331,8 +335,16 @@ module nb_lsu #(
     wire                         fill_wrap;
     wire                         rpl_wrap;
     wire                         any_wrap;
+    wire                         seq_wrap;
+    wire                         drn_fire;
+    wire                         lq_any_wrap;
 
     // check window and replay
+    wire [4*SQ_PTR_W-1:0]        win_sq_pos;
+    wire [4*SQ_PTR_W-1:0]        win_bound;
+    wire [4*GRAN_IDX_W-1:0]      win_gran0;
+    wire [4*GRAN_IDX_W-1:0]      win_gran1;
+    wire [3:0]                   win_gran1_en;
     wire [3:0]                   win_valid;
     wire [3:0]                   win_done;
     wire [3:0]                   win_nocheck;
@@ -397,6 +409,7 @@ module nb_lsu #(
     // configuration and counters
     wire                         mode;
     wire [`NB_FILTER_W-1:0]      filter;
+    wire                         achk_en;
     wire                         pred_enable;
     wire [31:0]                  pred_clear_period;
     wire                         mode_hold;
@@ -418,6 +431,9 @@ module nb_lsu #(
     wire                         cnt_squash_both;
     wire                         cnt_squash_other;
     wire                         cnt_conflict;
+    wire                         cnt_replay_unres;
+    wire                         cnt_replay_epoch;
+    wire [2:0]                   cnt_check_saved;
 
     // ========================================================================
     // Queue control
@@ -527,9 +543,10 @@ module nb_lsu #(
     // Load pipes
     // ========================================================================
     nb_lsu_load_pipe #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_pipe0 (
         .clk              (clk),
         .rst              (rst),
@@ -593,6 +610,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[0]),
         .srch_unres       (srch_unres[0]),
         .srch_unres_ssit  (srch_unres_ssit[0 +: `NB_SSIT_IDX_W]),
+        .srch_bound       (srch_bound[0 +: SQ_PTR_W]),
         .pred_ptr         (pred_ptr[0 +: SQ_PTR_W]),
         .pred_pending     (pred_pending[0]),
         .sbs_valid        (sbs_valid[0]),
@@ -606,6 +624,11 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
+        .seq_wrap         (seq_wrap),
+        .walk_done        (m_tlb_walk_done),
+        .sq_head_ptr      (sq_head_ptr),
+        .sq_data_valid    (sq_data_valid),
+        .sq_data_idx      (sq_data_idx),
         .wr_valid         (wr_valid[0]),
         .wr_idx           (wr_idx[0 +: LQ_IDX_W]),
         .wr_done          (wr_done[0]),
@@ -629,6 +652,10 @@ module nb_lsu #(
         .wr_fill          (wr_fill[0 +: EPOCH_W]),
         .wr_rpl           (wr_rpl[0 +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[0]),
+        .wr_bound         (wr_bound[0 +: SQ_PTR_W]),
+        .wr_gran0         (wr_gran0[0 +: GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[0 +: GRAN_IDX_W]),
+        .wr_gran1_en      (wr_gran1_en[0]),
         .fault_valid      (fault_valid[0]),
         .fault_tag        (fault_tag[0 +: `NB_TAG_W]),
         .fault_cause      (fault_cause[0 +: `NB_CAUSE_W]),
@@ -638,9 +665,10 @@ module nb_lsu #(
     );
 
     nb_lsu_load_pipe #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_pipe1 (
         .clk              (clk),
         .rst              (rst),
@@ -704,6 +732,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[1]),
         .srch_unres       (srch_unres[1]),
         .srch_unres_ssit  (srch_unres_ssit[`NB_SSIT_IDX_W +: `NB_SSIT_IDX_W]),
+        .srch_bound       (srch_bound[SQ_PTR_W +: SQ_PTR_W]),
         .pred_ptr         (pred_ptr[SQ_PTR_W +: SQ_PTR_W]),
         .pred_pending     (pred_pending[1]),
         .sbs_valid        (sbs_valid[1]),
@@ -717,6 +746,11 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
+        .seq_wrap         (seq_wrap),
+        .walk_done        (m_tlb_walk_done),
+        .sq_head_ptr      (sq_head_ptr),
+        .sq_data_valid    (sq_data_valid),
+        .sq_data_idx      (sq_data_idx),
         .wr_valid         (wr_valid[1]),
         .wr_idx           (wr_idx[LQ_IDX_W +: LQ_IDX_W]),
         .wr_done          (wr_done[1]),
@@ -740,6 +774,10 @@ module nb_lsu #(
         .wr_fill          (wr_fill[EPOCH_W +: EPOCH_W]),
         .wr_rpl           (wr_rpl[EPOCH_W +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[1]),
+        .wr_bound         (wr_bound[SQ_PTR_W +: SQ_PTR_W]),
+        .wr_gran0         (wr_gran0[GRAN_IDX_W +: GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[GRAN_IDX_W +: GRAN_IDX_W]),
+        .wr_gran1_en      (wr_gran1_en[1]),
         .fault_valid      (fault_valid[1]),
         .fault_tag        (fault_tag[`NB_TAG_W +: `NB_TAG_W]),
         .fault_cause      (fault_cause[`NB_CAUSE_W +: `NB_CAUSE_W]),
@@ -752,9 +790,10 @@ module nb_lsu #(
     // Load queue
     // ========================================================================
     nb_lsu_load_queue #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_queue (
         .clk            (clk),
         .rst            (rst),
@@ -827,6 +866,10 @@ module nb_lsu #(
         .wr_fill        (wr_fill),
         .wr_rpl         (wr_rpl),
         .wr_wrapped     (wr_wrapped),
+        .wr_bound       (wr_bound),
+        .wr_gran0       (wr_gran0),
+        .wr_gran1       (wr_gran1),
+        .wr_gran1_en    (wr_gran1_en),
         .ev_fill_valid  (s_l1ev_fill_valid),
         .ev_fill_mshr   (s_l1ev_fill_mshr),
         .walk_done      (m_tlb_walk_done),
@@ -834,7 +877,7 @@ module nb_lsu #(
         .sq_res_ptr     (sq_res_ptr),
         .sq_data_valid  (sq_data_valid),
         .sq_data_idx    (sq_data_idx),
-        .any_wrap       (any_wrap),
+        .any_wrap       (lq_any_wrap),
         .win_valid      (win_valid),
         .win_done       (win_done),
         .win_nocheck    (win_nocheck),
@@ -848,6 +891,11 @@ module nb_lsu #(
         .win_bucket1    (win_bucket1),
         .win_fill       (win_fill),
         .win_rpl        (win_rpl),
+        .win_sq_pos     (win_sq_pos),
+        .win_bound      (win_bound),
+        .win_gran0      (win_gran0),
+        .win_gran1      (win_gran1),
+        .win_gran1_en   (win_gran1_en),
         .det_tag        (det_tag),
         .det_pa         (det_pa),
         .det_pa_hi      (det_pa_hi),
@@ -969,14 +1017,24 @@ module nb_lsu #(
     // ========================================================================
     // Replay and compare
     // ========================================================================
+    // A store pass is accepted by the store buffer
+    assign drn_fire = drn_valid && drn_ready;
+
+    // A sequence wrap clears the granule table, so loads in flight are marked
+    // as for an epoch wrap and take the unresolved replay
+    assign lq_any_wrap = any_wrap || seq_wrap;
+
     nb_lsu_replay #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .SEQ_W     (SEQ_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_replay (
         .clk                 (clk),
         .rst                 (rst),
         .filter              (filter),
+        .achk_en             (achk_en),
         .s_ev_inv_valid      (s_l1ev_inv_valid),
         .s_ev_inv_line       (s_l1ev_inv_line),
         .s_ev_fill_valid     (s_l1ev_fill_valid),
@@ -988,6 +1046,12 @@ module nb_lsu #(
         .fill_wrap           (fill_wrap),
         .rpl_wrap            (rpl_wrap),
         .any_wrap            (any_wrap),
+        .drain               (sq_drain),
+        .drn_fire            (drn_fire),
+        .drn_writes          (drn_writes),
+        .drn_line            (drn_line),
+        .drn_mask            (drn_mask),
+        .seq_wrap            (seq_wrap),
         .lq_head_ptr         (lq_head_ptr),
         .lq_tail_ptr         (lq_tail_ptr),
         .sq_head_ptr         (sq_head_ptr),
@@ -1010,6 +1074,11 @@ module nb_lsu #(
         .win_bucket1         (win_bucket1),
         .win_fill            (win_fill),
         .win_rpl             (win_rpl),
+        .win_sq_pos          (win_sq_pos),
+        .win_bound           (win_bound),
+        .win_gran0           (win_gran0),
+        .win_gran1           (win_gran1),
+        .win_gran1_en        (win_gran1_en),
         .det_tag             (det_tag),
         .det_pa              (det_pa),
         .det_pa_hi           (det_pa_hi),
@@ -1060,7 +1129,10 @@ module nb_lsu #(
         .cnt_squash_unres    (cnt_squash_unres),
         .cnt_squash_epoch    (cnt_squash_epoch),
         .cnt_squash_both     (cnt_squash_both),
-        .cnt_squash_other    (cnt_squash_other)
+        .cnt_squash_other    (cnt_squash_other),
+        .cnt_replay_unres    (cnt_replay_unres),
+        .cnt_replay_epoch    (cnt_replay_epoch),
+        .cnt_check_saved     (cnt_check_saved)
     );
 
     // ========================================================================
@@ -1160,6 +1232,7 @@ module nb_lsu #(
         .s_apb_pslverr     (s_apb_pslverr),
         .mode              (mode),
         .filter            (filter),
+        .achk_en           (achk_en),
         .pred_enable       (pred_enable),
         .pred_clear_period (pred_clear_period),
         .mode_hold         (mode_hold),
@@ -1187,8 +1260,8 @@ module nb_lsu #(
     assign cnt_inc[`NB_CNT_STALL_TLB_MISS*`NB_CNT_INC_W +: `NB_CNT_INC_W] = {2'b00, cnt_tlb_miss};
     assign cnt_inc[`NB_CNT_PRED_CONFLICT*`NB_CNT_INC_W +: `NB_CNT_INC_W]  = {2'b00, cnt_conflict};
     assign cnt_inc[`NB_CNT_SQUASH_OTHER*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_squash_other};
-    assign cnt_inc[`NB_CNT_REPLAY_UNRES*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
-    assign cnt_inc[`NB_CNT_REPLAY_EPOCH*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
-    assign cnt_inc[`NB_CNT_CHECK_SAVED*`NB_CNT_INC_W +: `NB_CNT_INC_W]    = {`NB_CNT_INC_W{1'b0}};
+    assign cnt_inc[`NB_CNT_REPLAY_UNRES*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_replay_unres};
+    assign cnt_inc[`NB_CNT_REPLAY_EPOCH*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_replay_epoch};
+    assign cnt_inc[`NB_CNT_CHECK_SAVED*`NB_CNT_INC_W +: `NB_CNT_INC_W]    = cnt_check_saved;
 
 endmodule
