@@ -627,7 +627,7 @@ listed in the following table.
    REPLAY_UNRES   Each replay counted by REPLAY whose unresolved term held (after
                   the check when ACHK is set)
    REPLAY_EPOCH   Each replay counted by REPLAY whose unresolved term was clear and
-                  whose reorder or epoch term held
+                  whose reorder or epoch term held (replay-all has no such term)
    CHECK_SAVED    Each load with the unresolved flag set that passed without a
                   replay because ACHK was set and its unresolved term was false
    =============  ==================================================================
