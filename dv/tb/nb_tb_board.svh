@@ -56,9 +56,11 @@ endclass
 // ----------------------------------------------------------------------------
 // Shared lines are read and written by both harts, private lines by one only.
 // A line-crossing access stays within one kind of line. AMOs other than swap
-// go to private lines only, because their result cannot be made unique.
+// go to private lines only, because their result cannot be made unique. An
+// access to a faulting page touches it with either half or both.
 class nb_tb_mp_gen extends nb_tb_gen;
 
+  bit [63:0]    fault_page[2];
   int           hart;
   nb_tb_values  values;
   nb_tb_area    shared_area;
@@ -93,6 +95,20 @@ class nb_tb_mp_gen extends nb_tb_gen;
     if (atomic || $urandom_range(99) < cfg.aligned_pct) offset = offset & ~(bytes - 1);
     if (offset + bytes > 64) offset = 64 - bytes;
     return area.line_address(line) + offset;
+  endfunction
+
+  function bit [63:0] fault_vaddr(bit [1:0] size, bit atomic);
+    int        bytes;
+    bit [63:0] page;
+    bytes = 1 << size;
+    page  = fault_page[$urandom_range(1)];
+    if (!atomic && bytes > 1)
+      case ($urandom_range(2))
+        0: return page - $urandom_range(bytes - 1, 1);
+        1: return page + 64'h1000 - $urandom_range(bytes - 1, 1);
+        default: ;
+      endcase
+    return page + ($urandom_range(4095) & (atomic ? ~(bytes - 1) : 32'hFFF));
   endfunction
 
   function void byte_addresses(bit [63:0] vaddr, int bytes, ref bit [`NB_PA_W-1:0] address[$]);
@@ -155,6 +171,9 @@ class nb_tb_mp_gen extends nb_tb_gen;
                   sc_vaddr < shared_area.line_address(shared_area.lines);
     end else if (device) begin
       vaddr = device_page + {$urandom_range(3), 6'h0} + ($urandom_range(63) & ~(op.bytes() - 1));
+    end else if (index >= 0 && $urandom_range(999) < cfg.fault_pct * 10) begin
+      vaddr     = fault_vaddr(op.size, atomic);
+      op.shared = 1'b0;
     end else begin
       vaddr = area_vaddr(op.shared ? shared_area : private_area, op.size, atomic);
     end
@@ -200,15 +219,32 @@ class nb_tb_mp_gen extends nb_tb_gen;
 endclass
 
 // ----------------------------------------------------------------------------
+// Committed store part not yet seen in a line write
+// ----------------------------------------------------------------------------
+class nb_tb_pending_store;
+  nb_tb_graph_op        node;
+  bit [`NB_LINE_W-1:0]  line;
+  bit [`NB_PA_W-1:0]    paddr;
+  int                   bytes;
+  bit [63:0]            value;
+endclass
+
+// ----------------------------------------------------------------------------
 // Scoreboard: committed ops of every hart into the constraint graph
 // ----------------------------------------------------------------------------
+// A committed store stays pending until a line write of its hart carries one
+// of its bytes. A reset loses the pending stores of its hart, so they leave the
+// graph, together with the hart's loads that took a byte from one of them.
 class nb_tb_board;
 
-  nb_tb_graph    graph;
-  nb_tb_pagemap  pagemap;
-  nb_tb_mem      mem;
-  bit            touched[bit [`NB_PA_W-1:0]];
-  int            committed;
+  nb_tb_graph          graph;
+  nb_tb_pagemap        pagemap;
+  nb_tb_mem            mem;
+  bit                  touched[bit [`NB_PA_W-1:0]];
+  int                  committed;
+  nb_tb_pending_store  pending[int][$];
+  int                  lost_stores;
+  int                  lost_loads;
 
   function new(nb_tb_pagemap pagemap, nb_tb_mem mem);
     this.pagemap = pagemap;
@@ -295,7 +331,77 @@ class nb_tb_board;
         default:      node = graph.amo(hart, paddr, bytes, loaded, stored, op.aq, op.rl);
       endcase
       node.io = op.io;
+      if (op.kind == `NB_OP_STORE) begin
+        nb_tb_pending_store part;
+        part       = new();
+        part.node  = node;
+        part.line  = paddr[`NB_PA_W-1:6];
+        part.paddr = paddr;
+        part.bytes = bytes;
+        part.value = stored >> (8 * shift);
+        pending[hart].push_back(part);
+      end
     end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Line writes and resets
+  // ------------------------------------------------------------------------
+  // Stores to one line are written in age order and values are unique, so the
+  // youngest pending store with a byte in the write marks every older one of
+  // that line as performed.
+  function void performed(int hart, bit [`NB_LINE_W-1:0] line, bit [63:0] mask, bit [511:0] data);
+    int youngest;
+    int offset;
+    if (!pending.exists(hart)) return;
+    youngest = -1;
+    foreach (pending[hart][i]) begin
+      nb_tb_pending_store part;
+      part = pending[hart][i];
+      if (part.line != line) continue;
+      for (int b = 0; b < part.bytes; b++) begin
+        offset = part.paddr[5:0] + b;
+        if (mask[offset] && data[8*offset+:8] == part.value[8*b+:8]) youngest = i;
+      end
+    end
+    for (int i = youngest; i >= 0; i--)
+      if (pending[hart][i].line == line) pending[hart].delete(i);
+  endfunction
+
+  function void lost(int hart, longint cycle);
+    bit            lost_byte[bit [`NB_PA_W+7:0]];
+    nb_tb_graph_op readers[$];
+    int            stores;
+    if (!pending.exists(hart)) return;
+    stores = pending[hart].size();
+    foreach (pending[hart][i]) begin
+      nb_tb_pending_store part;
+      part = pending[hart][i];
+      for (int b = 0; b < part.bytes; b++) lost_byte[{part.paddr + `NB_PA_W'(b), part.value[8*b+:8]}] = 1'b1;
+      void'(graph.remove(part.node));
+    end
+    pending[hart].delete();
+    lost_stores += stores;
+    if (stores == 0) return;
+
+    // Only the hart's own loads can have read a store that never left it
+    foreach (graph.history[i]) begin
+      nb_tb_graph_op op;
+      op = graph.history[i];
+      if (op.hart != hart || op.kind != NB_GRAPH_LOAD) continue;
+      for (int b = 0; b < op.size; b++) begin
+        bit [`NB_PA_W-1:0] address;
+        address = op.address + longint'(b);
+        if (lost_byte.exists({address, op.load_byte(address)})) begin
+          readers.push_back(op);
+          break;
+        end
+      end
+    end
+    foreach (readers[i]) void'(graph.remove(readers[i]));
+    lost_loads += readers.size();
+    $display("board: reset in cycle %0d loses %0d committed store parts of hart %0d and %0d loads that read them",
+             cycle, stores, hart, readers.size());
   endfunction
 
   // Memory before and after the run, for every byte an op touched

@@ -11,8 +11,9 @@
 // invalidation ever has to wait behind a lock.
 class nb_tb_coherence;
 
-  nb_tb_mem  mem;
-  nb_tb_l1d  caches[int];
+  nb_tb_mem    mem;
+  nb_tb_l1d    caches[int];
+  nb_tb_board  board;
 
   int        invalidations;
   int        agent_stores;
@@ -43,6 +44,11 @@ class nb_tb_coherence;
       caches[h].external_invalidate(line);
       invalidations++;
     end
+  endfunction
+
+  // Every done line write with bytes, cached or not, for the scoreboard
+  function void written(int hart, bit [`NB_LINE_W-1:0] line, bit [63:0] mask, bit [511:0] data);
+    if (board != null) board.performed(hart, line, mask, data);
   endfunction
 
   // ------------------------------------------------------------------------

@@ -492,6 +492,8 @@ class nb_tb_l1d;
         if (write.mask[j]) mem.write({write.line, 6'(j)}, write.data[8*j+:8]);
       if (coherence != null && !write.uncached && write.mask != '0)
         coherence.performed_write(hart, write.line);
+      if (coherence != null && write.mask != '0)
+        coherence.written(hart, write.line, write.mask, write.data);
     end else refusals++;
 
     vif.m_l1wr_resp_valid = 1'b1;

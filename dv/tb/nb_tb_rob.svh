@@ -115,10 +115,12 @@ class nb_tb_rob;
 
   // Every uncommitted op is lost and fetched again after reset
   function void reset();
-    if (window.size() > 0) begin
-      next_op  = window[0].op.index;
-      next_tag = window[0].tag;
-    end
+    foreach (window[i])
+      if (!window[i].wrong_path) begin
+        next_op  = window[i].op.index;
+        next_tag = window[i].tag;
+        break;
+      end
     window.delete();
     lq_tail     = 0;
     sq_tail     = 0;

@@ -34,6 +34,9 @@ class nb_tb_system;
   localparam longint LITMUS_VA         = 64'h0000_0040_0000_0000;
   localparam int     LINES_PER_PAGE    = 64;
   localparam int     FILTER_PERIOD     = 125;
+  localparam int     RESETS            = 3;
+  localparam int     RESET_GAP_MIN     = 150;
+  localparam int     RESET_GAP_MAX     = 900;
 
   virtual nb_lsu_if  vifs[HARTS];
   nb_tb_env          harts[HARTS];
@@ -53,8 +56,11 @@ class nb_tb_system;
   longint            cycle;
   longint            last_activity;
   bit                traffic;
-  int                reset_left;
-  event              reset_released;
+  bit                paused[HARTS];
+  int                reset_left[HARTS];
+  event              reset_released[HARTS];
+  int                resets[HARTS];
+  int                agent_reader_runs;
 
   function new(virtual nb_lsu_if vif0, virtual nb_lsu_if vif1);
     vifs[0]   = vif0;
@@ -68,7 +74,8 @@ class nb_tb_system;
   static function bit owns(string test);
     if (test.len() > 7 && test.substr(0, 6) == "litmus_") return 1'b1;
     return test == "litmus" || test == "mp_random" || test == "mp_snoop" || test == "mp_miss" ||
-           test == "mp_noreorder" || test == "mp_replay_all" || test == "mp_target";
+           test == "mp_noreorder" || test == "mp_replay_all" || test == "mp_target" ||
+           test == "mp_reset" || test == "mp_reset_one" || test == "mp_faults";
   endfunction
 
   function bit litmus_test();
@@ -121,6 +128,25 @@ class nb_tb_system;
         wrong_path_pct == 0;
         l1_uncached_miss_pct == 0;
       };
+    else if (test == "mp_faults")
+      ok = cfg.randomize() with {
+        num_ops inside {[800 : 1500]};
+        alias_pct == 0;
+        page_cross_pct == 0;
+        fault_pct inside {[3 : 8]};
+        atomic_pct inside {[0 : 4]};
+        fence_pct inside {[0 : 3]};
+        tlb_miss_pct inside {[0 : 10]};
+      };
+    else if (test == "mp_reset" || test == "mp_reset_one")
+      ok = cfg.randomize() with {
+        num_ops inside {[1000 : 1800]};
+        alias_pct == 0;
+        page_cross_pct == 0;
+        fault_pct inside {[0 : 2]};
+        atomic_pct inside {[0 : 4]};
+        fence_pct inside {[0 : 3]};
+      };
     else
       ok = cfg.randomize() with {
         num_ops inside {[800 : 2000]};
@@ -130,6 +156,7 @@ class nb_tb_system;
         fence_pct inside {[0 : 3]};
       };
     if (!ok) $fatal(1, "unsatisfiable knobs for %s", test);
+    if (test == "mp_reset" || test == "mp_reset_one") cfg.reset_count = RESETS;
     return cfg;
   endfunction
 
@@ -199,7 +226,8 @@ class nb_tb_system;
   // Build
   // ==========================================================================
   function void build_harts(nb_tb_board sink);
-    board = sink;
+    board           = sink;
+    coherence.board = sink;
     for (int h = 0; h < HARTS; h++) begin
       nb_tb_env env;
       env        = harts[h];
@@ -220,6 +248,7 @@ class nb_tb_system;
     nb_tb_area   shared_area;
     nb_tb_area   private_area[HARTS];
     bit [63:0]   device_page[HARTS];
+    bit [63:0]   fault_page[2];
     nb_tb_mp_gen gen;
     nb_tb_board  sink;
     int unsigned shared_pct;
@@ -228,6 +257,12 @@ class nb_tb_system;
     build_harts(sink);
     shared_area = fresh_area(test == "mp_target" ? 8 : $urandom_range(12, 2));
     shared_pct  = (test == "mp_target") ? 25 : $urandom_range(80, 20);
+
+    // A page fault and an access fault page, each between two good pages
+    for (int f = 0; f < 2; f++) begin
+      fault_page[f] = fresh_pages(3, 1'b0) + 64'h1000;
+      pagemap.map(fault_page[f][63:12], fresh_ppn(), 1'b0, f == 0 ? `NB_TLB_PAGE : `NB_TLB_ACCESS);
+    end
     $display("cfg: %0d shared lines from VA %h, %0d%% of ops shared", shared_area.lines,
              shared_area.base, shared_pct);
     for (int h = 0; h < HARTS; h++) begin
@@ -238,6 +273,7 @@ class nb_tb_system;
       for (int l = 0; l < 4; l++) private_line[h][line_of(device_page[h] + 64 * l)] = 1'b1;
       gen = new(harts[h].cfg, h, pagemap, values, shared_area, private_area[h], device_page[h],
                 shared_pct);
+      gen.fault_page = fault_page;
       gen.generate_ops(harts[h].ops);
       harts[h].gen      = gen;
       harts[h].rob.ops  = harts[h].ops;
@@ -257,53 +293,63 @@ class nb_tb_system;
   // ==========================================================================
   // Every hart's line writes are answered first, so that the invalidations
   // they cause take the event port ahead of random ones, then agents act,
-  // then fills, random invalidations and read answers follow.
+  // then fills, random invalidations and read answers follow. A hart in reset
+  // loses everything in flight in its models, while its L1D keeps taking the
+  // invalidations that the other hart's writes cause.
   task clock_models();
-    bit reset_before;
-    reset_before = 1'b1;
-    for (int h = 0; h < HARTS; h++) vifs[h].rst = 1'b1;
+    bit reset_before[HARTS];
+    bit in_reset[HARTS];
+    bit was_reset[HARTS];
+    for (int h = 0; h < HARTS; h++) begin
+      reset_before[h] = 1'b1;
+      vifs[h].rst     = 1'b1;
+    end
     forever begin
       @(posedge vifs[0].clk);
       #1;
       cycle++;
       for (int h = 0; h < HARTS; h++) harts[h].cycle = cycle;
 
-      if (reset_left > 0) begin
-        reset_left--;
-        for (int h = 0; h < HARTS; h++) begin
+      for (int h = 0; h < HARTS; h++) begin
+        in_reset[h]  = reset_left[h] > 0;
+        was_reset[h] = vifs[h].rst;
+        if (in_reset[h]) begin
+          reset_left[h]--;
+          if (!vifs[h].rst) begin
+            board.lost(h, cycle);
+            harts[h].rob.reset();
+          end
           vifs[h].rst = 1'b1;
+          harts[h].tlb.reset();
+          harts[h].l1d.reset();
+          harts[h].golden.mem.copy(coherence.mem);
+          harts[h].golden.reserved = 1'b0;
           harts[h].tlb.drive_noise();
-          harts[h].l1d.drive_noise();
           harts[h].rob.drive_idle();
           harts[h].rob.drive_noise();
           harts[h].apb.drive_noise();
-        end
-        @(negedge vifs[0].clk);
-        for (int h = 0; h < HARTS; h++) harts[h].check_reset_outputs();
-        reset_before = 1'b1;
-        continue;
-      end
-      if (vifs[0].rst) begin
-        for (int h = 0; h < HARTS; h++) begin
+        end else if (vifs[h].rst) begin
           vifs[h].rst = 1'b0;
           harts[h].tlb.drive_idle();
           harts[h].l1d.drive_idle();
           harts[h].rob.drive_idle();
           harts[h].apb.drive_idle();
+          ->reset_released[h];
         end
-        ->reset_released;
       end
 
       for (int h = 0; h < HARTS; h++) begin
-        harts[h].tlb.drive(cycle);
         harts[h].l1d.begin_cycle(cycle);
+        if (in_reset[h]) harts[h].l1d.drive_noise();
+        else harts[h].tlb.drive(cycle);
       end
-      for (int h = 0; h < HARTS; h++) harts[h].l1d.write_response(cycle);
+      for (int h = 0; h < HARTS; h++) if (!in_reset[h]) harts[h].l1d.write_response(cycle);
       foreach (agents[a]) agents[a].step(cycle);
       for (int h = 0; h < HARTS; h++) begin
         harts[h].l1d.events(cycle);
+        if (in_reset[h]) continue;
         harts[h].l1d.read_response(cycle);
-        if (traffic) harts[h].rob.drive(cycle);
+        if (traffic && !paused[h]) harts[h].rob.drive(cycle);
         else harts[h].rob.drive_idle();
       end
 
@@ -313,27 +359,80 @@ class nb_tb_system;
         nb_tb_env         env;
         vif = vifs[h];
         env = harts[h];
-        if (reset_before) env.check_reset_outputs();
+        // Outputs are registered, so they are checked from the second cycle of a reset, while
+        // the models take no request from the first
+        if (in_reset[h] && was_reset[h] || reset_before[h]) env.check_reset_outputs();
+        reset_before[h] = in_reset[h];
+        if (in_reset[h]) continue;
         env.tlb.sample();
         env.l1d.sample(cycle);
-        if (traffic) env.rob.sample(cycle);
+        if (traffic && !paused[h]) env.rob.sample(cycle);
         if (vif.m_l1wr_req_valid || vif.m_l1rp_req_valid || vif.m_l1ld0_req_valid ||
             vif.m_l1ld1_req_valid || vif.m_late_valid)
           last_activity = cycle;
-        if (traffic && !env.rob.finished() && cycle - env.rob.last_commit > WATCHDOG) begin
+        if (traffic && !paused[h] && !env.rob.finished() && cycle - env.rob.last_commit > WATCHDOG) begin
           nb_tb_summary();
           $fatal(1, "watchdog: hart %0d made no commit for %0d cycles, oldest %s, cready LQ %0d SQ %0d",
                  h, WATCHDOG, env.rob.window.size() > 0 ? env.rob.state_of(env.rob.window[0]) : "none",
                  vif.m_cready_lq, vif.m_cready_sq);
         end
       end
-      reset_before = 1'b0;
     end
   endtask
 
+  // Both harts together
   task reset_for(int cycles);
-    reset_left = cycles;
-    @reset_released;
+    for (int h = 0; h < HARTS; h++) reset_left[h] = cycles;
+    fork
+      @reset_released[0];
+      @reset_released[1];
+    join
+  endtask
+
+  // An op at the head that may already have touched memory or the device is let finish, because
+  // its effect could not be told from the scoreboard's side
+  function bit head_busy(int hart);
+    nb_tb_op op;
+    if (harts[hart].rob.window.size() == 0) return 1'b0;
+    op = harts[hart].rob.window[0].op;
+    return op.is_atomic() || (op.io && op.kind == `NB_OP_LOAD);
+  endfunction
+
+  // One hart alone, then an APB access in its first cycle out of reset
+  task reset_hart(int hart, int cycles);
+    paused[hart]     = 1'b1;
+    reset_left[hart] = cycles;
+    @reset_released[hart];
+    harts[hart].configure(1'b1);
+    harts[hart].rob.last_commit = cycle;
+    resets[hart]++;
+    paused[hart] = 1'b0;
+  endtask
+
+  // Resets in mid-traffic, of both harts together or of one while the other runs on
+  task reset_traffic(bit one_hart);
+    longint at;
+    int     hart;
+    for (int r = 0; r < RESETS; r++) begin
+      at = cycle + $urandom_range(RESET_GAP_MAX, RESET_GAP_MIN);
+      while (cycle < at && !all_finished()) @(posedge vifs[0].clk);
+      hart = one_hart ? $urandom_range(HARTS - 1) : -1;
+      while (!all_finished() && (one_hart ? head_busy(hart) : head_busy(0) || head_busy(1)))
+        @(posedge vifs[0].clk);
+      if (all_finished()) break;
+      if (one_hart) begin
+        $display("reset of hart %0d at cycle %0d with %0d ops in flight, hart %0d runs on", hart,
+                 cycle, harts[hart].rob.window.size(), 1 - hart);
+        reset_hart(hart, 1 + $urandom_range(6));
+      end else begin
+        $display("reset of both harts at cycle %0d with %0d and %0d ops in flight", cycle,
+                 harts[0].rob.window.size(), harts[1].rob.window.size());
+        fork
+          reset_hart(0, 1 + $urandom_range(6));
+          reset_hart(1, 1 + $urandom_range(6));
+        join
+      end
+    end
   endtask
 
   function bit all_finished();
@@ -394,6 +493,9 @@ class nb_tb_system;
                harts[h].rob.checked_loads, h);
     end
 
+    if (resets[0] + resets[1] > 0)
+      $display("stats: resets of hart 0 %0d, hart 1 %0d, losing %0d committed store parts and %0d loads that read them",
+               resets[0], resets[1], board.lost_stores, board.lost_loads);
     if (test != "mp_target") return;
     total_loads   = 0;
     total_replays = 0;
@@ -448,6 +550,7 @@ class nb_tb_system;
 
     if (litmus_test()) run_litmus();
     else begin
+      if (test == "mp_reset" || test == "mp_reset_one") reset_traffic(test == "mp_reset_one");
       wait_quiet();
       traffic = 1'b0;
       check_private_memory();
@@ -538,6 +641,9 @@ class nb_tb_system;
     end
     foreach (filters_used[f]) used_text = {used_text, $sformatf(" %0d", f)};
     $display("litmus: filters used%s", used_text);
+    if (variants[0].threads > HARTS)
+      $display("litmus: agents read in %0d runs and write in %0d runs", agent_reader_runs,
+               iterations - agent_reader_runs);
 
     for (int v = 0; v < 2; v++) begin
       if (variants[v].runs == 0) continue;
@@ -570,6 +676,9 @@ class nb_tb_system;
     int                agent;
     string             outcome;
     longint            started;
+    int                extra;
+    bit                agent_readers;
+    string             agents_text;
 
     $cast(sink, board);
 
@@ -604,12 +713,17 @@ class nb_tb_system;
       foreach (location_pa[l]) if ($urandom_range(1)) harts[h].l1d.warm(location_pa[l]);
     end
 
-    // Threads to harts, or to agents where the shape has more threads than harts
+    // Threads to harts, or to agents where the shape has more threads than harts. The agents
+    // take the first threads (the writers of IRIW) or the last ones (its readers).
     agents.delete();
-    hart = 0;
+    hart  = 0;
+    extra = (shape.threads > HARTS) ? shape.threads - HARTS : 0;
+    if (!$value$plusargs("AGENTS=%s", agents_text)) agents_text = "";
+    agent_readers = (agents_text == "readers") || (agents_text != "writers" && $urandom_range(1));
+    if (extra > 0 && agent_readers) agent_reader_runs++;
     for (int t = 0; t < shape.threads; t++) begin
       shape.thread_ops(t, thread);
-      if (shape.threads - t > HARTS) begin
+      if (extra > 0 && (agent_readers ? t >= shape.threads - extra : t < extra)) begin
         nb_tb_agent worker;
         worker = new(coherence);
         where.delete();

@@ -252,6 +252,17 @@ class nb_tb_graph;
     return op;
   endfunction
 
+  // An operation taken back before the check, such as a store that a reset lost, leaves no
+  // node and no edge. The indices of the others keep their gaps.
+  function bit remove(nb_tb_graph_op op);
+    foreach (history[i])
+      if (history[i] == op) begin
+        history.delete(i);
+        return 1'b1;
+      end
+    return 1'b0;
+  endfunction
+
   function nb_tb_graph_op load(int hart, longint unsigned address, int size, bit [63:0] value);
     return add(NB_GRAPH_LOAD, hart, address, size, value, '0);
   endfunction
