@@ -211,8 +211,8 @@ class nb_tb_env;
     $display("stats: %0d cancels, %0d late results", rob.cancels, rob.late_values);
     $display("stats: L1D %0d load reads (%0d hits), %0d replay reads, %0d line writes, %0d refused",
              l1d.load_reads, l1d.load_hits, l1d.replay_reads, l1d.line_writes, l1d.refusals);
-    $display("stats: L1D %0d invalidations, %0d fills; DTLB %0d requests, %0d misses, %0d walks",
-             l1d.invalidations, l1d.fills, tlb.requests, tlb.misses, tlb.walks);
+    $display("stats: L1D %0d invalidations, %0d fills; DTLB %0d requests, %0d misses, %0d walks, %0d faults",
+             l1d.invalidations, l1d.fills, tlb.requests, tlb.misses, tlb.walks, tlb.faults);
     $display("stats: L1D %0d locks, %0d deferred invalidations (longest %0d cycles), %0d permission fills, %0d device reads",
              l1d.locks, l1d.deferrals, l1d.longest_deferral, l1d.permission_fills, l1d.device.reads);
     for (int i = 0; i < `NB_NUM_CNT; i++) begin

@@ -19,6 +19,7 @@ class nb_tb_tlb;
   int               requests;
   int               misses;
   int               walks;
+  int               faults;
 
   function new(virtual nb_lsu_if vif, nb_tb_cfg cfg, nb_tb_pagemap pagemap);
     this.vif     = vif;
@@ -102,16 +103,24 @@ class nb_tb_tlb;
       if (request_valid[p]) begin
         requests++;
         vpn = request_vaddr[p][63:12];
-        if (!pagemap.pages.exists(vpn)) begin
-          hit[p]   = $urandom_range(1);
-          fault[p] = `NB_TLB_PAGE;
-          io[p]    = 1'b0;
-        end else if (pagemap.pages[vpn].fault != `NB_TLB_OK) begin
-          hit[p]   = $urandom_range(1);
-          fault[p] = pagemap.pages[vpn].fault;
-          io[p]    = 1'b0;
+        if (present.exists(vpn) && $urandom_range(99) < cfg.tlb_miss_pct) present.delete(vpn);
+
+        // A fault is found by a walk as well, so the first request for a faulting page is
+        // answered either way, and a miss is answered with the fault once its walk is done
+        if (!pagemap.pages.exists(vpn) || pagemap.pages[vpn].fault != `NB_TLB_OK) begin
+          if (!present.exists(vpn) && !pending.exists(vpn) && $urandom_range(1)) present[vpn] = 1'b1;
+          if (present.exists(vpn)) begin
+            hit[p]   = 1'b1;
+            fault[p] = pagemap.pages.exists(vpn) ? pagemap.pages[vpn].fault : `NB_TLB_PAGE;
+            io[p]    = 1'b0;
+            faults++;
+          end else begin
+            misses++;
+            fault[p] = $urandom();
+            io[p]    = 1'b0;
+            pending[vpn] = cycle;
+          end
         end else begin
-          if (present.exists(vpn) && $urandom_range(99) < cfg.tlb_miss_pct) present.delete(vpn);
           if (present.exists(vpn)) begin
             hit[p]   = 1'b1;
             paddr[p] = {pagemap.pages[vpn].ppn, request_vaddr[p][11:0]};
