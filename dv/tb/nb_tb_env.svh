@@ -205,9 +205,9 @@ class nb_tb_env;
              cycle, rob.allocations, rob.committed_loads, rob.committed_stores);
     $display("stats: %0d fences and %0d atomics committed, %0d SC succeeded", rob.committed_fences,
              rob.committed_atomics, rob.successful_sc);
-    $display("stats: %0d branch flushes (%0d after wrong paths), %0d squash flushes, %0d traps",
+    $display("stats: %0d branch flushes (%0d after wrong paths), %0d squash flushes, %0d traps (%0d line-crossing)",
              rob.branch_flushes + rob.wrong_path_flushes, rob.wrong_path_flushes,
-             rob.squash_flushes, rob.traps);
+             rob.squash_flushes, rob.traps, rob.split_traps);
     $display("stats: %0d cancels, %0d late results", rob.cancels, rob.late_values);
     $display("stats: L1D %0d load reads (%0d hits), %0d replay reads, %0d line writes, %0d refused",
              l1d.load_reads, l1d.load_hits, l1d.replay_reads, l1d.line_writes, l1d.refusals);

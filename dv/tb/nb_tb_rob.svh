@@ -95,6 +95,7 @@ class nb_tb_rob;
   int               checked_loads;
   int               traps;
   int               load_traps;
+  int               split_traps;
   int               squashes;
   int               late_values;
   int               cancels;
@@ -362,10 +363,42 @@ class nb_tb_rob;
     return inst.has_value || inst.has_late;
   endfunction
 
-  function bit fault_expected(nb_tb_op op, bit [3:0] cause, bit [63:0] vaddr);
-    foreach (op.fault_cause[h])
-      if (cause == op.fault_cause[h] && (vaddr == op.vaddr() || vaddr == op.fault_vaddr[h]))
-        return 1'b1;
+  // The one fault the oldest-fault register must show. Of a line-crossing access, the low half
+  // is reported with the access's own address when it faults, else the high half with the
+  // start of the second line.
+  function bit exact_fault(nb_tb_op op, output bit [3:0] cause, output bit [63:0] vaddr);
+    bit                store;
+    bit [63:0]         start[2];
+    bit [`NB_PA_W-1:0] paddr;
+    bit                io[2];
+    bit [1:0]          fault[2];
+    int                halves;
+
+    store    = !(op.kind inside {`NB_OP_LOAD, `NB_OP_LR});
+    start[0] = op.vaddr();
+    start[1] = {start[0][63:6] + 58'd1, 6'h0};
+    cause    = '0;
+    vaddr    = start[0];
+    if (op.is_fence()) return 1'b0;
+    if (op.is_atomic() && (op.vaddr() & 64'(op.bytes() - 1)) != 0) begin
+      cause = store ? `NB_CAUSE_ST_MISALIGN : `NB_CAUSE_LD_MISALIGN;
+      return 1'b1;
+    end
+
+    halves = op.crosses_line() ? 2 : 1;
+    for (int h = 0; h < halves; h++) begin
+      if (!nb_tb_pagemap::canonical(start[0])) fault[h] = `NB_TLB_PAGE;
+      else golden.pagemap.translate(start[h], paddr, io[h], fault[h]);
+      if (fault[h] == `NB_TLB_OK) continue;
+      if (fault[h] == `NB_TLB_PAGE) cause = store ? `NB_CAUSE_ST_PAGE : `NB_CAUSE_LD_PAGE;
+      else cause = store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS;
+      vaddr = start[h];
+      return 1'b1;
+    end
+    if (op.is_atomic() && io[0]) begin
+      cause = store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS;
+      return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -374,16 +407,25 @@ class nb_tb_rob;
     bit [63:0] seen;
 
     if (inst.op.fault) begin
+      bit        faults;
+      bit [3:0]  cause;
+      bit [63:0] vaddr;
+      faults = exact_fault(inst.op, cause, vaddr);
+      if (!faults || inst.op.fault_cause.size() == 0 || cause != inst.op.fault_cause[0] ||
+          vaddr != inst.op.fault_vaddr[0])
+        nb_tb_fail($sformatf("testbench: %s, the generator and the ROB model disagree on its fault",
+                             inst.op.describe()));
       if (!vif.m_fault_valid || vif.m_fault_tag != inst.tag)
         nb_tb_fail($sformatf("tag %h: %s at commit, oldest-fault register %s tag %h", inst.tag,
                              inst.op.describe(), nb_tb_pick(vif.m_fault_valid, "holds", "empty"),
                              vif.m_fault_tag));
-      else if (!fault_expected(inst.op, vif.m_fault_cause, vif.m_fault_vaddr))
+      else if (vif.m_fault_cause != cause || vif.m_fault_vaddr != vaddr)
         nb_tb_fail($sformatf("tag %h: %s fault cause %0d address %h, expected cause %0d address %h",
                              inst.tag, inst.op.describe(), vif.m_fault_cause, vif.m_fault_vaddr,
-                             inst.op.fault_cause[0], inst.op.fault_vaddr[0]));
+                             cause, vaddr));
       traps++;
       if (inst.op.is_load()) load_traps++;
+      if (inst.op.crosses_line()) split_traps++;
       return;
     end
     if (vif.m_fault_valid && vif.m_fault_tag == inst.tag)
