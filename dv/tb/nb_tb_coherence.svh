@@ -7,16 +7,17 @@
 // ----------------------------------------------------------------------------
 // A line write takes effect in the cycle the L1D answers it, and every other
 // copy of the line is invalidated in that same cycle. A write to a line that
-// another hart holds locked is refused by the L1D until the unlock, so no
-// invalidation ever has to wait behind a lock.
+// another hart holds locked is answered miss, and its MSHR is filled only once
+// the holder has unlocked the line and reported the invalidation it deferred.
 class nb_tb_coherence;
 
   nb_tb_mem    mem;
   nb_tb_l1d    caches[int];
   nb_tb_board  board;
 
-  int        invalidations;
-  int        agent_stores;
+  int          invalidations;
+  int          agent_stores;
+  int          permission_waits;
 
   function new();
     mem           = new();
@@ -37,7 +38,9 @@ class nb_tb_coherence;
   // Called by the L1D of the writing hart in the cycle the write is performed
   function void performed_write(int hart, bit [`NB_LINE_W-1:0] line);
     foreach (caches[h]) begin
-      if (h == hart || !caches[h].holds(line)) continue;
+      if (h == hart) continue;
+      caches[h].remote_change(line);
+      if (!caches[h].holds(line)) continue;
       if (!caches[h].can_invalidate_now(line))
         nb_tb_fail($sformatf("coherence: hart %0d cannot drop line %h in the cycle hart %0d writes it",
                              h, line, hart));
@@ -52,6 +55,25 @@ class nb_tb_coherence;
   endfunction
 
   // ------------------------------------------------------------------------
+  // Write permission for a line locked by another hart
+  // ------------------------------------------------------------------------
+  // The holder defers the invalidation until its unlock
+  function void claim(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h])
+      if (h != hart && caches[h].holds_lock(line)) begin
+        caches[h].external_invalidate(line);
+        permission_waits++;
+      end
+  endfunction
+
+  // No other hart locks the line or still owes an invalidation of it
+  function bit can_grant(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h])
+      if (h != hart && (caches[h].holds_lock(line) || !caches[h].invalidated(line))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // ------------------------------------------------------------------------
   // Agents act on the memory directly
   // ------------------------------------------------------------------------
   // An agent store waits for a cycle in which every copy can go at once
@@ -63,6 +85,7 @@ class nb_tb_coherence;
       if (caches[h].holds(line) && !caches[h].can_invalidate_now(line)) return 1'b0;
     end
     for (int i = 0; i < size; i++) mem.write(address + i, value[8*i+:8]);
+    foreach (caches[h]) caches[h].remote_change(line);
     foreach (caches[h])
       if (caches[h].holds(line)) begin
         caches[h].external_invalidate(line);

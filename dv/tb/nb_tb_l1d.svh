@@ -148,6 +148,11 @@ class nb_tb_l1d;
   longint               deferred_at[$];
   bit [`NB_LINE_W-1:0]  waiting[$];
 
+  // Changes by other harts and own performed writes, for the timing rules
+  longint               held_change_at[bit [`NB_LINE_W-1:0]];
+  bit [`NB_LINE_W-1:0]  held_changes[$];
+  longint               own_written_at[bit [`NB_PA_W-1:0]];
+
   // Load port request waiting for its tag, then reads waiting for the answer
   bit                   tag_wait[2];
   bit [`NB_PAGE_OFF_W-1:0] tag_wait_offset[2];
@@ -202,6 +207,7 @@ class nb_tb_l1d;
     rp_wait       = null;
     reads.delete();
     writes.delete();
+    held_changes.delete();
     device.reset();
   endfunction
 
@@ -328,6 +334,7 @@ class nb_tb_l1d;
     vif.s_l1ev_fill_mshr  = $urandom();
     vif.s_l1ev_inv_valid  = 1'b0;
     vif.s_l1ev_inv_line   = {$urandom(), $urandom()};
+    held_changes.delete();
   endfunction
 
   // A line invalidated this cycle is filled no earlier than the next one
@@ -347,6 +354,8 @@ class nb_tb_l1d;
           !(inv_cycle == cycle && mshr[m].line == inv_line) &&
           (mshr[m].uncached || !(mshr[m].line inside {waiting})) &&
           (mshr[m].uncached || !fill_held.exists(mshr[m].line)) &&
+          (mshr[m].uncached || !mshr[m].for_write || coherence == null ||
+           coherence.can_grant(hart, mshr[m].line)) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
       if (mshr[best].last_refusal >= cycle)
@@ -401,6 +410,13 @@ class nb_tb_l1d;
   // No invalidation of the line is waiting or held
   function bit invalidated(bit [`NB_LINE_W-1:0] line);
     return !(line inside {waiting}) && !(line inside {deferred});
+  endfunction
+
+  // Another hart or an agent changed bytes of the line in this cycle
+  function void remote_change(bit [`NB_LINE_W-1:0] line);
+    if (!holds(line)) return;
+    held_change_at[line] = now;
+    if (!(line inside {held_changes})) held_changes.push_back(line);
   endfunction
 
   function bit can_invalidate_now(bit [`NB_LINE_W-1:0] line);
@@ -466,6 +482,7 @@ class nb_tb_l1d;
       m = miss(write.line, cycle, 1'b1);
       code = (m < 0) ? `NB_WRESP_BUSY : `NB_WRESP_MISS;
       if (m < 0) m = $urandom();
+      else coherence.claim(hart, write.line);
     end else if (line_present(write.line, write.requested) && writable.exists(write.line))
       code = `NB_WRESP_DONE;
     else begin
@@ -487,9 +504,16 @@ class nb_tb_l1d;
       end
     end
 
+    if (code == `NB_WRESP_DONE && !write.uncached && write.mask != '0 &&
+        held_change_at.exists(write.line) && held_change_at[write.line] >= write.requested)
+      nb_tb_fail($sformatf("L1D rule 3: write to line %h requested in cycle %0d done after the line changed in cycle %0d",
+                           write.line, write.requested, held_change_at[write.line]));
     if (code == `NB_WRESP_DONE) begin
       for (int j = 0; j < 64; j++)
-        if (write.mask[j]) mem.write({write.line, 6'(j)}, write.data[8*j+:8]);
+        if (write.mask[j]) begin
+          mem.write({write.line, 6'(j)}, write.data[8*j+:8]);
+          own_written_at[{write.line, 6'(j)}] = cycle;
+        end
       if (coherence != null && !write.uncached && write.mask != '0)
         coherence.performed_write(hart, write.line);
       if (coherence != null && write.mask != '0)
@@ -592,6 +616,28 @@ class nb_tb_l1d;
     end
   endfunction
 
+  // Rules 3 and 5 for a hit: no change by another hart since the request, and every byte
+  // as memory holds it, except bytes of own writes performed after the request
+  function void check_hit(nb_tb_read read, bit [127:0] data, longint cycle);
+    bit [`NB_LINE_W-1:0] line;
+    bit [`NB_PA_W-1:0]   start;
+    bit [`NB_PA_W-1:0]   address;
+    line  = read.address[`NB_PA_W-1:6];
+    start = {read.address[`NB_PA_W-1:3], 3'b000};
+    if (held_change_at.exists(line) && held_change_at[line] >= read.requested)
+      nb_tb_fail($sformatf("L1D rule 3: hit on line %h requested in cycle %0d, changed by another hart in cycle %0d",
+                           line, read.requested, held_change_at[line]));
+    for (int i = 0; i < 16; i++) begin
+      if (start[5:0] + i >= 64) break;
+      address = start + i;
+      if (data[8*i+:8] == mem.read(address)) continue;
+      if (own_written_at.exists(address) && own_written_at[address] > read.requested) continue;
+      nb_tb_fail($sformatf("L1D rule 5: read of %h requested in cycle %0d returns %h at PA %h, memory holds %h",
+                           read.address, read.requested, data[8*i+:8], address, mem.read(address)));
+      break;
+    end
+  endfunction
+
   function void read_response(longint cycle);
     bit [1:0]            code[3];
     bit [`NB_MSHR_W-1:0] id[3];
@@ -610,6 +656,8 @@ class nb_tb_l1d;
       if (valid[read.port]) nb_tb_fail($sformatf("L1D model: two answers on port %0d", read.port));
       valid[read.port] = 1'b1;
       read_answer(read, cycle, code[read.port], id[read.port], data[read.port]);
+      if (code[read.port] == `NB_RESP_HIT && read.kind != `NB_RKIND_UNCACHED)
+        check_hit(read, data[read.port], cycle);
       note($sformatf("port %0d read %h kind %0d answered %0d MSHR %0d data %h", read.port,
                      read.address, read.kind, code[read.port], id[read.port], data[read.port]));
       if (read.port < 2) begin
@@ -654,6 +702,7 @@ class nb_tb_l1d;
     bit                      kill[2];
 
     now        = cycle;
+    check_events();
     request[0] = vif.m_l1ld0_req_valid;
     offset[0]  = vif.m_l1ld0_req_offset;
     ppn[0]     = vif.m_l1ld0_tag_ppn;
@@ -709,6 +758,18 @@ class nb_tb_l1d;
       write.uncached  = vif.m_l1wr_req_uncached;
       writes.push_back(write);
     end
+  endfunction
+
+  // Rule 3 on the event port: a change by another hart is reported as an invalidation in its own
+  // cycle, and a line is never filled in the cycle it is invalidated
+  function void check_events();
+    foreach (held_changes[i])
+      if (!(vif.s_l1ev_inv_valid && vif.s_l1ev_inv_line == held_changes[i]))
+        nb_tb_fail($sformatf("L1D rule 3: line %h changed by another hart in cycle %0d with no invalidation reported",
+                             held_changes[i], now));
+    if (vif.s_l1ev_inv_valid && vif.s_l1ev_fill_valid && vif.s_l1ev_inv_line == vif.s_l1ev_fill_line)
+      nb_tb_fail($sformatf("L1D rule 3: line %h filled in the cycle of its invalidation", vif.s_l1ev_inv_line));
+    held_changes.delete();
   endfunction
 
   function void final_check();
