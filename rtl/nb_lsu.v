@@ -293,9 +293,7 @@ module nb_lsu #(
     wire [1:0]                   srch_wait_data;
     wire [1:0]                   srch_unres;
     wire [2*`NB_SSIT_IDX_W-1:0]  srch_unres_ssit;
-    // verilator lint_off UNUSEDSIGNAL
     wire [2*SQ_PTR_W-1:0]        srch_bound;
-    // verilator lint_on UNUSEDSIGNAL
     wire [2*SQ_PTR_W-1:0]        pred_ptr;
     wire [1:0]                   pred_pending;
     wire [1:0]                   sbs_valid;
