@@ -1347,7 +1347,7 @@ class nb_tb_head_regs extends nb_tb_head_base;
   localparam int MODE_BOUND = 2000;
   localparam int SLACK      = 5;
 
-  localparam bit [11:0] UNMAPPED[7] = '{12'h018, 12'h01C, 12'h0FC, 12'h144, 12'hFFC, 12'h002,
+  localparam bit [11:0] UNMAPPED[7] = '{12'h018, 12'h01C, 12'h0FC, 12'h150, 12'hFFC, 12'h002,
                                         12'h105};
 
   int     stream_first[2];
@@ -1433,10 +1433,12 @@ class nb_tb_head_regs extends nb_tb_head_base;
     end
 
     // Read-write fields, unlisted bits and read-only registers
-    write_read(nb_tb_apb::REG_FILTER, 32'hFFFF_FFFF, 32'h3);
+    write_read(nb_tb_apb::REG_FILTER, 32'hFFFF_FFFF, 32'h7);
     write_read(nb_tb_apb::REG_FILTER, 32'h0000_0001, 32'h1);
     write_read(nb_tb_apb::REG_FILTER, 32'h0000_0002, 32'h2);
-    write_read(nb_tb_apb::REG_FILTER, 32'hFFFF_FFFC, 32'h0);
+    write_read(nb_tb_apb::REG_FILTER, 32'hFFFF_FFF8, 32'h0);
+    write_read(nb_tb_apb::REG_FILTER, 32'h0000_0004, 32'h4);
+    write_read(nb_tb_apb::REG_FILTER, 32'h0000_0000, 32'h0);
     write_read(nb_tb_apb::REG_PRED_CTRL, 32'hFFFF_FFFE, 32'h0);
     write_read(nb_tb_apb::REG_PRED_CTRL, 32'h0000_0001, 32'h1);
     write_read(nb_tb_apb::REG_PRED_CLEAR, 32'h0000_1234, 32'h0000_1234);
