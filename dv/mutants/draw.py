@@ -39,6 +39,18 @@ UNITS = [
 
 HEADER = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
+# Later draws add rows for a named feature. Each part names its unit, its
+# files, a pattern that a drawn line must contain and its number of rows.
+ADDITIONS = {
+    "address_check": [
+        ("table_write", "replay",      ["nb_lsu_store_window.v"],     r"tbl_|gran|wr_en", 2),
+        ("bound",       "store_queue", ["nb_lsu_sq_search.v"],        r"bound|old_|oldest|unr_", 2),
+        ("split_merge", "load_pipe",   ["nb_lsu_load_pipe_merge.v"],  r"bound|hold_unres", 2),
+        ("last_pass",   "store_queue", ["nb_lsu_sq_address_pipe.v"],  r"resolves|last", 2),
+        ("wrap",        "replay",      ["nb_lsu_store_window.v"],     r"wrap", 2),
+    ],
+}
+
 # ----------------------------------------------------------------------------
 # Line filter and classes
 # ----------------------------------------------------------------------------
@@ -286,11 +298,51 @@ def shuffle_pick(pool, count, label, work):
 # ----------------------------------------------------------------------------
 # Draw
 # ----------------------------------------------------------------------------
+def add_feature(name, table):
+    """Append the rows of one feature draw, half control where the pool allows."""
+    existing = table.read_text().splitlines()
+    before = TOTAL
+    for other in ADDITIONS:
+        if other == name:
+            break
+        before += sum(part[4] for part in ADDITIONS[other])
+    if len(existing) - 1 != before:
+        sys.exit(f"{table.name} has {len(existing) - 1} rows, and {name} is drawn once after {before}")
+    used = {(line.split("\t")[2], line.split("\t")[5]) for line in existing[1:]}
+    units = {unit: test for unit, _, test in UNITS}
+    rows = []
+    with tempfile.TemporaryDirectory() as work:
+        for part, unit, files, pattern, count in ADDITIONS[name]:
+            pool = [row for f in files for row in candidates(f)
+                    if re.search(pattern, row[3]) and (f"rtl/{row[0]}", row[3]) not in used]
+            picked = []
+            for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
+                kind_pool = [row for row in pool if row[2] == kind]
+                picked += shuffle_pick(kind_pool, min(share, len(kind_pool)), f"{name}.{part}.{kind}", work)
+            rest = [row for row in pool if row not in picked]
+            if len(picked) < count:
+                picked += shuffle_pick(rest, count - len(picked), f"{name}.{part}.any", work)
+            if len(picked) < count:
+                sys.exit(f"{part}: {len(pool)} lines for {count} mutants")
+            rows += [(unit, units[unit]) + row for row in picked]
+    start = len(existing)
+    lines = list(existing)
+    for index, (unit, test, file_name, number, kind, old, new) in enumerate(rows, start=start):
+        lines.append("\t".join([f"m{index:02d}", unit, f"rtl/{file_name}", str(number),
+                                 kind, old, new, f"unit.{test}"]))
+    table.write_text("\n".join(lines) + "\n")
+    print(f"{len(rows)} rows of {name} added to {table.name}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw the mutant lines once.")
     parser.add_argument("--out", type=pathlib.Path, default=TABLE)
     parser.add_argument("--force", action="store_true", help="replace an existing table")
+    parser.add_argument("--add", choices=sorted(ADDITIONS), help="append the rows of a feature")
     args = parser.parse_args()
+    if args.add:
+        add_feature(args.add, args.out)
+        return
     if args.out.exists() and not args.force:
         sys.exit(f"{args.out.name} exists, and the draw is made once")
 
