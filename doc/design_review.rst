@@ -261,12 +261,13 @@ place, and the rows name what it showed.
      - A copy with dst = src + 0x1080 puts store i-16 and load i on one page offset, so a hash of page-offset bits sends every flagged load to a hit, whatever the table size.
      - Target missed
      - The hash takes the whole physical granule address. The bound is the later of the store after the forwarding store and the oldest older unresolved store.
-     - ``prog_rate.copy_align.rvwmo.211``, ``.212``, ``.213``, ``.214``, ``.215`` and ``.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only). ``prog_rate.copy_align.rvwmo.211`` fails with 53.0 replays per thousand committed loads and is not yet listed in the known issues.
+     - ``prog_rate.copy_align.rvwmo.211``, ``prog_rate.copy_align.rvwmo.212``, ``prog_rate.copy_align.rvwmo.213``, ``prog_rate.copy_align.rvwmo.214``, ``prog_rate.copy_align.rvwmo.215`` and ``prog_rate.copy_align.rvwmo.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only). ``prog_rate.copy_align.rvwmo.211`` fails with 53.0 replays per thousand committed loads and is not yet listed in the known issues.
    * - DR-19
      - A split ``sd`` at X+60 and a younger ``lw`` at X+64 issue together. The load's L2 search meets the store's first pass in S2 and counts the store as resolved, so the load reads stale bytes with its unresolved flag clear.
      - Data corruption
      - The same-cycle S2 compare counts a store as resolved only on its last pass.
      - ``top.achk_dr19.rvwmo.145`` and ``top.achk_dr19.tso.146`` (load issued from one cycle before to two after the store), with the check off and on. Model ``lsu_pipe``, in which the first-pass rule commits stale bytes with the check off and on.
+
 The model also found the three faults below in forms of the check that the
 plan does not use. The first is the rule for wrapped loads that the review
 noted without a case.
