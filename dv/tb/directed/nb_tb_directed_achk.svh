@@ -28,6 +28,7 @@ class nb_tb_achk_base extends nb_tb_replay_base;
     counter_name[`NB_CNT_REPLAY]       = "REPLAY";
     counter_name[`NB_CNT_SQUASH_UNRES] = "SQUASH_UNRES";
     counter_name[`NB_CNT_SQUASH_EPOCH] = "SQUASH_EPOCH";
+    counter_name[`NB_CNT_SQUASH_BOTH]  = "SQUASH_BOTH";
     counter_name[`NB_CNT_FWD_SQ]       = "FWD_SQ";
     counter_name[`NB_CNT_STALL_PRED]   = "STALL_PRED";
     counter_name[`NB_CNT_REPLAY_UNRES] = "REPLAY_UNRES";
@@ -98,6 +99,7 @@ class nb_tb_achk_base extends nb_tb_replay_base;
   // --------------------------------------------------------------------------
   task set_check(bit on);
     bit [31:0] value;
+    $display("%s: check %s from cycle %0d", cfg.test_name, nb_tb_pick(on, "on", "off"), cycle);
     cfg.achk = on;
     apb.write(nb_tb_apb::REG_FILTER, cfg.filter_word());
     apb.read(nb_tb_apb::REG_FILTER, value);
@@ -519,7 +521,7 @@ class nb_tb_achk_wrap extends nb_tb_achk_base;
 `endif
   localparam int NUMBERS     = 1 << SEQ_W;
   localparam int ROUNDS      = 2;
-  localparam int FLAGGED     = 40;
+  localparam int FLAGGED     = 24;
   localparam int WRAP_AT     = 20;
   localparam int LATE_SECOND = 48;
 
@@ -560,7 +562,8 @@ class nb_tb_achk_wrap extends nb_tb_achk_base;
 
       // Late store on that number, a later store, loads flagged by both, and last the stale
       // load, issued first, so that its squash removes none of the flagged loads. The
-      // flagged loads go on issuing until the wrap store has committed.
+      // flagged loads take one load port per cycle, so the stale load finds the other free,
+      // and they go on issuing until the wrap store has committed.
       stale = new_line() + 64'(8 * r);
       begin_group();
       wrap_store.push_back(timed_store(stale, `NB_SZ_DOUBLE, BASE + WRAP_AT));
@@ -569,7 +572,7 @@ class nb_tb_achk_wrap extends nb_tb_achk_base;
       loads.delete();
       for (int l = 0; l < FLAGGED; l++) begin
         if (l % 8 == 0) other = new_line();
-        loads.push_back(timed_load(other + 64'(8 * (l % 8)), `NB_SZ_DOUBLE, BASE + 1 + l / 2));
+        loads.push_back(timed_load(other + 64'(8 * (l % 8)), `NB_SZ_DOUBLE, BASE + 1 + l));
       end
       stale_of.push_back(timed_load(stale, `NB_SZ_DOUBLE, BASE));
       flagged_of.push_back(loads);
@@ -593,12 +596,21 @@ class nb_tb_achk_wrap extends nb_tb_achk_base;
         if (issued_at.exists(flagged_of[r][l]) &&
             issued_at[flagged_of[r][l]] + 4 <= committed_at[wrap_store[r]])
           in_queue++;
-      $display("achk_wrap: round %0d, store op %0d committed in cycle %0d with %0d flagged loads executed",
-               r, wrap_store[r], committed_at[wrap_store[r]], in_queue);
+      $display("achk_wrap: round %0d, store op %0d issued in cycle %0d and committed in cycle %0d with %0d flagged loads executed, stale load op %0d issued in cycle %0d%s",
+               r, wrap_store[r], issued_at[wrap_store[r]], committed_at[wrap_store[r]], in_queue,
+               stale_of[r], issued_at.exists(stale_of[r]) ? issued_at[stale_of[r]] : -1,
+               nb_tb_pick(squash_at.exists(stale_of[r]), ", squashed", ""));
       if (phase == 1 && in_queue == 0)
         nb_tb_fail($sformatf("achk_wrap: round %0d has no flagged load executed before the wrap", r));
     end
-    for (int p = 0; p < PHASES; p++) expect_exact(p, `NB_CNT_SQUASH_UNRES, ROUNDS);
+    // The stale load issued ahead of older loads and is marked wrapped, so its stamps read
+    // as changed too and its squash may count under both causes
+    for (int p = 0; p < PHASES; p++)
+      if (phase_count[p][`NB_CNT_SQUASH_UNRES] + phase_count[p][`NB_CNT_SQUASH_BOTH] != ROUNDS)
+        nb_tb_fail($sformatf("achk_wrap, check %s: %0d squashes counted with the unresolved cause, expected %0d",
+                             nb_tb_pick(p == 1, "on", "off"),
+                             phase_count[p][`NB_CNT_SQUASH_UNRES] + phase_count[p][`NB_CNT_SQUASH_BOTH],
+                             ROUNDS));
     expect_exact(0, `NB_CNT_REPLAY_UNRES, ROUNDS * (FLAGGED + 1));
 
     // Flagged loads that executed before the wrap store committed are marked wrapped
