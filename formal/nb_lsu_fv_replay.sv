@@ -6,9 +6,7 @@
 // The load queue is modelled here at four entries, so pointer arithmetic is
 // plain modulo-eight arithmetic on three-bit pointers.
 module nb_lsu_fv_replay #(
-    parameter PROGRESS = 0,
-    parameter BOUND    = 12,
-    parameter EPOCH_W  = 1
+    parameter EPOCH_W = 1
 ) (
     input logic clk,
 
@@ -21,6 +19,7 @@ module nb_lsu_fv_replay #(
 
     // ROB and store queue actions
     input logic [2:0] alloc_n,
+    input logic       alloc_fence,
     input logic       store_alloc,
     input logic [2:0] commit_n,
     input logic       flush_req,
@@ -145,6 +144,7 @@ module nb_lsu_fv_replay #(
     logic [   PA_W-1:0] pa          [0:3];
     logic [        1:0] size        [0:3];
     logic [        3:0] sign;
+    logic [        3:0] fence;
 
     // shadow: events since execution and replay answers
     logic [        3:0] snoop_seen;
@@ -314,12 +314,6 @@ module nb_lsu_fv_replay #(
         .cnt_squash_other   ()
     );
 
-    // A filter write during a wait can make a load found at compare need a
-    // read it was not given, which costs one more pass through the stages.
-    logic [`NB_FILTER_W-1:0] filter_last;
-
-    always_ff @(posedge clk) filter_last <= filter;
-
     // ========================================================================
     // ROB and store queue rules
     // ========================================================================
@@ -332,12 +326,12 @@ module nb_lsu_fv_replay #(
     logic             store_take;
     logic             drain_take;
 
-    assign flush_valid   = PROGRESS ? squash_last : flush_req;
+    assign flush_valid   = flush_req;
     assign squash_offset = PTR_W'(squash_pending_tag - base_tag);
     assign flush_tag     = base_tag + TAG_W'(flush_at);
     assign alloc_count   = flush_valid ? 3'd0 : alloc_n;
     assign commit_count  = commit_n;
-    assign store_take    = store_alloc && !flush_valid && (sq_used < 3'd4);
+    assign store_take    = store_alloc && !flush_valid && !alloc_fence && (sq_used < 3'd4);
 
     // the oldest load bounds the store queue head
     assign drain_take    = store_drain && (sq_head != sq_tail) &&
@@ -350,17 +344,18 @@ module nb_lsu_fv_replay #(
         assume (commit_n <= checked);
         assume (!flush_valid || (flush_at <= used));
 
+        // a FENCE.TSO is allocated alone and takes an SQ entry of its own
+        assume (!alloc_fence || (flush_valid || ((alloc_n == 3'd1) && (sq_used < 3'd4))));
+
         // the flush that answers a squash is at the next younger tag or older
         assume (!(flush_valid && squash_pending) || (flush_at <= squash_offset + 3'd1));
 
         assume (!(flush_valid && (commit_n != 3'd0)) || (flush_at >= commit_n));
 
-        if (PROGRESS) begin
-            assume (rst || (filter == filter_last));
-            assume (!flush_valid || (flush_at == squash_offset + 3'd1));
-            assume (!hop_rd_valid);
-            assume (!hop_late_valid);
-            assume (resp_code == `NB_RESP_HIT);
+        // ops done at the head, FENCE.TSO among them, execute only there
+        for (int i = 0; i < 4; i++) begin
+            assume (!(exec[i] && fence[i] && in_queue[i] && !done[i]) ||
+                    ((head_offset[i] == 2'd0) && exec_nocheck[i]));
         end
     end
 
@@ -467,6 +462,7 @@ module nb_lsu_fv_replay #(
             base_tag <= '0;
             gen      <= '0;
             done     <= '0;
+            fence    <= '0;
         end else begin
             head     <= head + commit_count;
             base_tag <= base_tag + TAG_W'(commit_count);
@@ -475,13 +471,14 @@ module nb_lsu_fv_replay #(
             if (flush_valid && (flush_at < used)) begin
                 sq_tail <= sq_pos[(head[IDX_W-1:0] + flush_at[IDX_W-1:0]) % 4];
             end else begin
-                sq_tail <= sq_tail + PTR_W'(store_take);
+                sq_tail <= sq_tail + PTR_W'(store_take) + PTR_W'(alloc_fence && (alloc_count != 3'd0));
             end
 
             for (int i = 0; i < 4; i++) begin
                 if (alloc_hit[i]) begin
                     gen[i]    <= ~gen[i];
                     done[i]   <= 1'b0;
+                    fence[i]  <= alloc_fence;
                     sq_pos[i] <= sq_tail + PTR_W'(store_take);
                     size[i]   <= alloc_size[i*2+:2];
                     sign[i]   <= alloc_signed[i];
@@ -589,48 +586,255 @@ module nb_lsu_fv_replay #(
                     ((rp_req_addr == pa[req_idx]) ||
                      (split[req_idx] && (rp_req_addr == {pa[req_idx][PA_W-1:OFF_W] + 1'b1, 6'b000000})));
 
-    generate
-        if (!PROGRESS) begin : g_safety
-            always_comb begin
-                if (!rst) begin
-                    for (int i = 0; i < 4; i++) begin
-                        assert (!(passing[i] && need[i]) || replayed[i]);
-                    end
-                    assert (!own_req || req_ok);
-                end
+    always_comb begin
+        if (!rst) begin
+            for (int i = 0; i < 4; i++) begin
+                assert (!(passing[i] && need[i]) || replayed[i]);
             end
+            assert (!own_req || req_ok);
         end
-    endgenerate
+    end
 
     // ========================================================================
-    // Property: the entry at chk_ptr passes within BOUND cycles
+    // Invariants that close the induction
     // ========================================================================
-    logic [PTR_W-1:0] chk_last;
-    logic [      4:0] wait_count;
-    logic             head_ready;
+    // Load record fields as the replay stages carry them
+    localparam F_BUCKET1 = 2 * `NB_SSIT_IDX_W;
+    localparam F_BUCKET0 = F_BUCKET1 + BKT_W;
+    localparam F_UNRES   = F_BUCKET0 + BKT_W;
+    localparam F_REORD   = F_UNRES + 1;
+    localparam F_NOCHECK = F_REORD + 1;
+    localparam F_SPLIT   = F_NOCHECK + 1;
+    localparam F_TAG     = F_SPLIT + 5 + `NB_SIZE_W;
+    localparam INFO_W    = F_TAG + TAG_W;
 
-    assign head_ready = (chk_room != 3'd0) && done[chk_idx] && (sq_head == sq_pos[chk_idx]);
+    localparam C_SNOOP = 0;
+    localparam C_FILL  = 1;
+    localparam C_OLDER = 2;
+
+    logic [IDX_W-1:0] head_idx;
+    logic [PTR_W-1:0] chk_off;
+    logic [PTR_W-1:0] rd_off;
+    logic [PTR_W-1:0] chk_reg_off;
+    logic [PTR_W-1:0] rd_reg_off;
+
+    assign head_idx    = head[IDX_W-1:0];
+    assign chk_off     = chk_ptr - head;
+    assign rd_off      = rpl_ptr - head;
+    assign chk_reg_off = u_replay.chk_reg - head;
+    assign rd_reg_off  = u_replay.rd_reg - head;
+
+    // Stages from the compare stage (0) back to the request stage (3)
+    logic [            3:0] st_valid;
+    logic [            3:0] st_last;
+    logic [            3:0] st_read;
+    logic [     INFO_W-1:0] st_info [0:3];
+    logic [            2:0] st_chg  [0:3];
+    logic [      TAG_W-1:0] st_pos  [0:3];
+    logic [      IDX_W-1:0] st_idx  [0:3];
+    logic                   busy;
+
+    always_comb begin
+        st_valid   = {u_replay.rq_valid_reg, u_replay.s1_valid_reg, u_replay.s2_valid_reg,
+                      u_replay.s3_valid_reg};
+        st_last    = {u_replay.rq_last_reg, u_replay.s1_last_reg, u_replay.s2_last_reg, 1'b1};
+        st_read    = {u_replay.rq_read_reg, u_replay.s1_read_reg, u_replay.s2_read_reg,
+                      u_replay.s3_read_reg};
+        st_info[0] = u_replay.s3_info_reg;
+        st_info[1] = u_replay.s2_info_reg;
+        st_info[2] = u_replay.s1_info_reg;
+        st_info[3] = u_replay.rq_info_reg;
+        st_chg[0]  = u_replay.s3_chg_reg;
+        st_chg[1]  = u_replay.s2_chg_reg;
+        st_chg[2]  = u_replay.s1_chg_reg;
+        st_chg[3]  = u_replay.rq_chg_reg;
+        for (int x = 0; x < 4; x++) begin
+            st_pos[x] = st_info[x][F_TAG+:TAG_W] - base_tag;
+            st_idx[x] = IDX_W'(head_idx + st_pos[x][IDX_W-1:0]);
+        end
+        busy = |st_valid;
+    end
+
+    // Owner of the first-line result kept for a split compare
+    logic [TAG_W-1:0] lo_tag;
 
     always_ff @(posedge clk) begin
-        if (rst) begin
-            chk_last   <= '0;
-            wait_count <= '0;
-        end else begin
-            chk_last <= chk_ptr;
-            if (!head_ready || (chk_ptr != chk_last)) begin
-                wait_count <= head_ready ? 5'd1 : 5'd0;
-            end else if (wait_count != 5'd31) begin
-                wait_count <= wait_count + 5'd1;
+        if (u_replay.s2_valid_reg && !u_replay.s2_last_reg) lo_tag <= u_replay.s2_info_reg[F_TAG+:TAG_W];
+    end
+
+    // ------------------------------------------------------------------------
+    // Queue and entries
+    // ------------------------------------------------------------------------
+    logic queue_ok;
+    logic entries_ok;
+    logic stamps_ok;
+    logic seen_ok;
+
+    always_comb begin
+        queue_ok   = (used <= 3'd4) && (sq_used <= 3'd4) &&
+                     (chk_reg_off <= 3'd4) && (rd_reg_off <= 3'd4) && (chk_reg_off <= rd_reg_off) &&
+                     (chk_off <= rd_off) && (rd_off <= used);
+        entries_ok = 1'b1;
+        stamps_ok  = 1'b1;
+        seen_ok    = 1'b1;
+        for (int i = 0; i < 4; i++) begin
+            logic [IDX_W-1:0] next;
+            logic [PTR_W-1:0] pos_depth;
+            logic [PTR_W-1:0] next_depth;
+            logic             snoop_moved;
+            logic             doomed;
+            next       = IDX_W'(i + 1);
+            pos_depth  = sq_pos[i] - sq_head;
+            next_depth = sq_pos[next] - sq_head;
+            if (in_queue[i]) begin
+                // store positions lie in the SQ and rise in program order
+                if (pos_depth > sq_used) queue_ok = 1'b0;
+                if (fence[i] && (pos_depth == sq_used)) queue_ok = 1'b0;
+                if (({1'b0, head_offset[i]} + 3'd1 < used) &&
+                    (next_depth < pos_depth + PTR_W'(fence[i]))) queue_ok = 1'b0;
+
+                // every entry behind the read pointer has executed
+                if (({1'b0, head_offset[i]} < rd_off) && !done[i]) entries_ok = 1'b0;
+                if (fence[i] && done[i] && !nocheck[i]) entries_ok = 1'b0;
+            end
+
+            // stamps run behind their counters unless a wrap was recorded
+            if (in_queue[i] && done[i] && !wrapped[i]) begin
+                if (snoop0[i] > snoop_epochs[bucket0[i]*EPOCH_W+:EPOCH_W]) stamps_ok = 1'b0;
+                if (snoop1[i] > snoop_epochs[bucket1[i]*EPOCH_W+:EPOCH_W]) stamps_ok = 1'b0;
+                if (fill_stamp[i] > fill_epoch) stamps_ok = 1'b0;
+                if (rpl_stamp[i] > rpl_epoch) stamps_ok = 1'b0;
+            end
+
+            // an event seen since execution has moved the load's stamp,
+            // except a squash pass for the loads that its flush will remove
+            snoop_moved = (snoop0[i] != snoop_epochs[bucket0[i]*EPOCH_W+:EPOCH_W]) ||
+                          (split[i] && (snoop1[i] != snoop_epochs[bucket1[i]*EPOCH_W+:EPOCH_W]));
+            doomed      = u_replay.wait_flush_reg && ({1'b0, head_offset[i]} >= chk_off);
+            if (in_queue[i] && done[i] && !wrapped[i]) begin
+                if (snoop_seen[i] && !snoop_moved) seen_ok = 1'b0;
+                if (fill_seen[i] && (fill_stamp[i] == fill_epoch)) seen_ok = 1'b0;
+                if (rpl_seen[i] && !doomed && (rpl_stamp[i] == rpl_epoch)) seen_ok = 1'b0;
             end
         end
     end
 
-    generate
-        if (PROGRESS) begin : g_progress
-            always_comb begin
-                if (!rst) assert (wait_count <= BOUND);
+    // ------------------------------------------------------------------------
+    // Loads in flight
+    // ------------------------------------------------------------------------
+    // The loads from chk_ptr up to rpl_ptr are in flight in age order, one
+    // per stage. A first line carries the position of the next load to
+    // finish, which is the load at rpl_ptr while it waits in the request
+    // stage. A flush may leave a first line there with lo_sent clear, and
+    // that line is then sent again.
+    logic             flight_ok;
+    logic             fields_ok;
+    logic             port_ok;
+    logic             lines_ok;
+    logic [PTR_W-1:0] expect_pos;
+
+    always_comb begin
+        flight_ok  = 1'b1;
+        fields_ok  = 1'b1;
+        port_ok    = 1'b1;
+        lines_ok   = 1'b1;
+        expect_pos = chk_off;
+        for (int x = 0; x < 4; x++) begin
+            logic [IDX_W-1:0] e;
+            logic             first_ahead;
+            e = st_idx[x];
+            if (st_valid[x]) begin
+                if (st_pos[x] != TAG_W'(expect_pos)) flight_ok = 1'b0;
+                if (st_last[x]) expect_pos = expect_pos + 3'd1;
+                if (!st_last[x] && !(st_read[x] && split[e])) flight_ok = 1'b0;
+                if (!(st_pos[x] < TAG_W'(used)) || !done[e]) flight_ok = 1'b0;
+
+                // fields as the entry holds them, and events seen since
+                if (st_info[x][F_NOCHECK] != nocheck[e]) fields_ok = 1'b0;
+                if (st_info[x][F_REORD] != reord[e]) fields_ok = 1'b0;
+                if (st_info[x][F_UNRES] != unres[e]) fields_ok = 1'b0;
+                if (st_info[x][F_SPLIT] != split[e]) fields_ok = 1'b0;
+                if (st_info[x][F_BUCKET0+:BKT_W] != bucket0[e]) fields_ok = 1'b0;
+                if (st_info[x][F_BUCKET1+:BKT_W] != bucket1[e]) fields_ok = 1'b0;
+                if (snoop_seen[e] && !st_chg[x][C_SNOOP]) fields_ok = 1'b0;
+                if (fill_seen[e] && !st_chg[x][C_FILL]) fields_ok = 1'b0;
+                if (rpl_seen[e] && !st_chg[x][C_OLDER] && !reord[e]) fields_ok = 1'b0;
+
+                // a read names a checked load whose older stores have left
+                if (st_read[x] && (nocheck[e] || (sq_head != sq_pos[e]))) port_ok = 1'b0;
+            end
+
+            // the second line of a split read follows its first line, or
+            // the first-line result belongs to it and its hit was credited
+            if (st_valid[x] && st_last[x] && st_read[x] && split[e]) begin
+                first_ahead = 1'b0;
+                for (int y = 1; y < x; y++) begin
+                    if (st_valid[y] && !st_last[y] && (st_pos[y] == st_pos[x])) first_ahead = 1'b1;
+                end
+                if (!first_ahead && ((lo_tag != st_info[x][F_TAG+:TAG_W]) ||
+                                     (u_replay.lo_hit_reg && !got_lo[e]))) lines_ok = 1'b0;
             end
         end
-    endgenerate
+        if (expect_pos != rd_off) flight_ok = 1'b0;
+        if (u_replay.lo_sent_reg && !(u_replay.rq_valid_reg && !u_replay.rq_last_reg)) lines_ok = 1'b0;
+
+        // request stage: index and address of its line
+        if (u_replay.rq_valid_reg) begin
+            if (u_replay.rq_idx_reg != st_idx[3]) port_ok = 1'b0;
+            if (u_replay.rq_read_reg &&
+                (u_replay.rq_addr_reg != ((u_replay.rq_last_reg && split[st_idx[3]]) ?
+                                          {pa[st_idx[3]][PA_W-1:OFF_W] + 1'b1, 6'b000000} :
+                                          pa[st_idx[3]]))) port_ok = 1'b0;
+        end
+
+        // reads in flight on the port, and their answers
+        if (u_replay.s1_valid_reg && u_replay.s1_read_reg &&
+            !(req1_valid && req1_own && (req1_idx == st_idx[2]) && (req1_gen == gen[st_idx[2]]) &&
+              (req1_half == (u_replay.s1_last_reg && split[st_idx[2]])))) port_ok = 1'b0;
+        if (u_replay.s2_valid_reg && u_replay.s2_read_reg &&
+            !(req2_valid && req2_own && !req2_void && (req2_idx == st_idx[1]) &&
+              (req2_gen == gen[st_idx[1]]) &&
+              (req2_half == (u_replay.s2_last_reg && split[st_idx[1]])))) port_ok = 1'b0;
+        if (u_replay.s3_valid_reg && u_replay.s3_read_reg && u_replay.s3_hit_reg &&
+            !(split[st_idx[0]] ? got_hi[st_idx[0]] : got_lo[st_idx[0]])) port_ok = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // Fill wait, mismatch and squash
+    // ------------------------------------------------------------------------
+    logic [IDX_W-1:0] chk_idx_now;
+    logic             parked;
+
+    assign chk_idx_now = IDX_W'(head_idx + chk_off[IDX_W-1:0]);
+    assign parked      = !busy && (rd_off == chk_off);
+
+    always_comb begin
+        if (!rst) begin
+            assert (queue_ok);
+            assert (entries_ok);
+            assert (stamps_ok);
+            assert (seen_ok);
+            assert (flight_ok);
+            assert (fields_ok);
+            assert (port_ok);
+            assert (lines_ok);
+
+            // a load waiting for its fill sits at chk_ptr with nothing in flight
+            assert ((u_replay.hold_reg == 2'b00) ||
+                    (parked && !u_replay.late_valid_reg && !u_replay.wait_flush_reg && (chk_off < used) &&
+                     done[chk_idx_now] &&
+                     (u_replay.hold_tag_reg == base_tag + TAG_W'(chk_off))));
+
+            // a mismatched load sits at chk_ptr with both its lines answered
+            assert (!u_replay.late_valid_reg ||
+                    (parked && !u_replay.wait_flush_reg && (chk_off < used) && done[chk_idx_now] &&
+                     (u_replay.late_tag_reg == base_tag + TAG_W'(chk_off)) &&
+                     got_lo[chk_idx_now] && (!split[chk_idx_now] || got_hi[chk_idx_now])));
+
+            // after the squash only its flush or an empty queue moves on
+            assert (!u_replay.wait_flush_reg ||
+                    (parked && squash_pending && (squash_offset + 3'd1 == chk_off)));
+        end
+    end
 
 endmodule

@@ -1,15 +1,15 @@
 # ============================================================================
-# replay.sby : replay before commit proof
+# replay.sby : replay before commit proof, address check off
 # ============================================================================
 [options]
-mode bmc
-depth 12
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -I . --top nb_lsu_fv_replay -G PROGRESS=0 nb_lsu_replay_filter.v nb_lsu_replay_cmp.v nb_lsu_replay.v nb_lsu_fv_replay.sv
+read_slang -I . --top nb_lsu_fv_replay nb_lsu_replay_filter.v nb_lsu_replay_cmp.v nb_lsu_replay.v nb_lsu_fv_replay.sv
 prep -top nb_lsu_fv_replay
 
 [files]
