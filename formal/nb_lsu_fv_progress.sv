@@ -176,6 +176,7 @@ module nb_lsu_fv_progress #(
         .clk                (clk),
         .rst                (rst),
         .filter             (filter),
+        .achk_en            (1'b0),
         .s_ev_inv_valid     (inv_valid),
         .s_ev_inv_line      (inv_line),
         .s_ev_fill_valid    (fill_valid),
@@ -187,6 +188,12 @@ module nb_lsu_fv_progress #(
         .fill_wrap          (),
         .rpl_wrap           (),
         .any_wrap           (any_wrap),
+        .drain              (1'b0),
+        .drn_fire           (1'b0),
+        .drn_writes         (1'b0),
+        .drn_line           ('0),
+        .drn_mask           ('0),
+        .seq_wrap           (),
         .lq_head_ptr        (head),
         .lq_tail_ptr        (tail),
         .sq_head_ptr        (sq_head),
@@ -209,6 +216,11 @@ module nb_lsu_fv_progress #(
         .win_bucket1        (win_bucket1),
         .win_fill           (win_fill),
         .win_rpl            (win_rpl),
+        .win_sq_pos         ('0),
+        .win_bound          ('0),
+        .win_gran0          ('0),
+        .win_gran1          ('0),
+        .win_gran1_en       ('0),
         .det_tag            (base_tag + TAG_W'(rpl_depth)),
         .det_pa             ({{(`NB_PA_W - 3) {1'b0}}, det_offset}),
         .det_pa_hi          ('0),
@@ -259,7 +271,10 @@ module nb_lsu_fv_progress #(
         .cnt_squash_unres   (),
         .cnt_squash_epoch   (),
         .cnt_squash_both    (),
-        .cnt_squash_other   ()
+        .cnt_squash_other   (),
+        .cnt_replay_unres   (),
+        .cnt_replay_epoch   (),
+        .cnt_check_saved    ()
     );
 
     // ========================================================================

@@ -6,12 +6,16 @@
 // The load queue is modelled here at four entries, so pointer arithmetic is
 // plain modulo-eight arithmetic on three-bit pointers.
 module nb_lsu_fv_replay #(
-    parameter EPOCH_W = 1
+    parameter ADDR_CHECK = 0,
+    parameter EPOCH_W    = 1,
+    parameter SEQ_W      = 3,
+    parameter GRAN_IDX_W = 2
 ) (
     input logic clk,
 
     // configuration and L1D events
     input logic [`NB_FILTER_W-1:0] filter,
+    input logic                    achk_bit,
     input logic                    inv_valid,
     input logic                    inv_line_bit,
     input logic                    fill_valid,
@@ -21,6 +25,9 @@ module nb_lsu_fv_replay #(
     input logic [2:0] alloc_n,
     input logic       alloc_fence,
     input logic       store_alloc,
+    input logic [7:0] store_addr,
+    input logic [1:0] store_size,
+    input logic [3:0] store_resolve,
     input logic [2:0] commit_n,
     input logic       flush_req,
     input logic [2:0] flush_at,
@@ -31,7 +38,6 @@ module nb_lsu_fv_replay #(
     input logic [                 3:0] exec_nocheck,
     input logic [                 3:0] exec_reord,
     input logic [                 3:0] exec_unres,
-    input logic [                 3:0] exec_split,
     input logic [                 3:0] exec_bucket0_bit,
     input logic [                 3:0] exec_bucket1_bit,
     input logic [                31:0] exec_pa_low,
@@ -73,7 +79,6 @@ module nb_lsu_fv_replay #(
     logic [    `NB_MSHR_W-1:0] resp_mshr;
     logic [4*`NB_BUCKET_W-1:0] exec_bucket0;
     logic [4*`NB_BUCKET_W-1:0] exec_bucket1;
-    logic [    4*`NB_PA_W-1:0] exec_pa;
     logic [      `NB_XLEN-1:0] val_rd_data;
 
     assign inv_line    = {{(`NB_LINE_W - 1) {1'b0}}, inv_line_bit};
@@ -85,7 +90,6 @@ module nb_lsu_fv_replay #(
         for (int i = 0; i < 4; i++) begin
             exec_bucket0[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket0_bit[i]};
             exec_bucket1[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket1_bit[i]};
-            exec_pa[i*`NB_PA_W+:`NB_PA_W]              = {{(`NB_PA_W - 8) {1'b0}}, exec_pa_low[i*8+:8]};
         end
     end
 
@@ -146,6 +150,22 @@ module nb_lsu_fv_replay #(
     logic [        3:0] sign;
     logic [        3:0] fence;
 
+    // address check fields, and the dangerous stores found at the search
+    logic [     PTR_W-1:0] bound          [0:3];
+    logic [GRAN_IDX_W-1:0] gran0_idx      [0:3];
+    logic [GRAN_IDX_W-1:0] gran1_idx      [0:3];
+    logic [           3:0] gran1_en;
+    logic [           3:0] danger;
+    logic [           3:0] danger_left    [0:3];
+    logic [           3:0] danger_gran    [0:3];
+    logic [           3:0] danger_out;
+    logic [           3:0] danger_out_gran;
+    logic [           3:0] danger_out_seen;
+    logic [GRAN_IDX_W-1:0] danger_out_idx [0:3];
+    logic [           3:0] sq_resolved;
+    logic [           3:0] srch_go;
+    logic [           3:0] exec_hit;
+
     // shadow: events since execution and replay answers
     logic [        3:0] snoop_seen;
     logic [        3:0] fill_seen;
@@ -184,6 +204,19 @@ module nb_lsu_fv_replay #(
     logic [            4*BKT_W-1:0] win_bucket1;
     logic [          4*EPOCH_W-1:0] win_fill;
     logic [          4*EPOCH_W-1:0] win_rpl;
+    logic [           4*PTR_W-1:0] win_sq_pos;
+    logic [           4*PTR_W-1:0] win_bound;
+    logic [      4*GRAN_IDX_W-1:0] win_gran0;
+    logic [      4*GRAN_IDX_W-1:0] win_gran1;
+    logic [                   3:0] win_gran1_en;
+    logic                          achk_en;
+    logic                          seq_wrap;
+    logic                          wrap_now;
+    logic                          drain;
+    logic                          drn_fire;
+    logic                          drn_writes;
+    logic [        `NB_LINE_W-1:0] drn_line;
+    logic [    `NB_LINE_BYTES-1:0] drn_mask;
     logic [              IDX_W-1:0] rpl_idx;
     logic [              IDX_W-1:0] chk_idx;
     logic [                    2:0] ready_n;
@@ -217,17 +250,25 @@ module nb_lsu_fv_replay #(
             win_bucket1[k*BKT_W+:BKT_W]   = bucket1[e];
             win_fill[k*EPOCH_W+:EPOCH_W]  = fill_stamp[e];
             win_rpl[k*EPOCH_W+:EPOCH_W]   = rpl_stamp[e];
+            win_sq_pos[k*PTR_W+:PTR_W]    = sq_pos[e];
+            win_bound[k*PTR_W+:PTR_W]     = bound[e];
+            win_gran0[k*GRAN_IDX_W+:GRAN_IDX_W] = gran0_idx[e];
+            win_gran1[k*GRAN_IDX_W+:GRAN_IDX_W] = gran1_idx[e];
+            win_gran1_en[k]               = gran1_en[e];
         end
     end
 
     nb_lsu_replay #(
-        .LQ_DEPTH(LQ_DEPTH),
-        .SQ_DEPTH(SQ_DEPTH),
-        .EPOCH_W (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .SEQ_W     (SEQ_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_replay (
         .clk                (clk),
         .rst                (rst),
         .filter             (filter),
+        .achk_en            (achk_en),
         .s_ev_inv_valid     (inv_valid),
         .s_ev_inv_line      (inv_line),
         .s_ev_fill_valid    (fill_valid),
@@ -239,6 +280,12 @@ module nb_lsu_fv_replay #(
         .fill_wrap          (),
         .rpl_wrap           (),
         .any_wrap           (any_wrap),
+        .drain              (drain),
+        .drn_fire           (drn_fire),
+        .drn_writes         (drn_writes),
+        .drn_line           (drn_line),
+        .drn_mask           (drn_mask),
+        .seq_wrap           (seq_wrap),
         .lq_head_ptr        (head),
         .lq_tail_ptr        (tail),
         .sq_head_ptr        (sq_head),
@@ -261,6 +308,11 @@ module nb_lsu_fv_replay #(
         .win_bucket1        (win_bucket1),
         .win_fill           (win_fill),
         .win_rpl            (win_rpl),
+        .win_sq_pos         (win_sq_pos),
+        .win_bound          (win_bound),
+        .win_gran0          (win_gran0),
+        .win_gran1          (win_gran1),
+        .win_gran1_en       (win_gran1_en),
         .det_tag            (base_tag + TAG_W'(rpl_depth)),
         .det_pa             (pa[rpl_idx]),
         .det_pa_hi          (pa[rpl_idx][PA_W-1:OFF_W] + 1'b1),
@@ -311,8 +363,16 @@ module nb_lsu_fv_replay #(
         .cnt_squash_unres   (),
         .cnt_squash_epoch   (),
         .cnt_squash_both    (),
-        .cnt_squash_other   ()
+        .cnt_squash_other   (),
+        .cnt_replay_unres   (),
+        .cnt_replay_epoch   (),
+        .cnt_check_saved    ()
     );
+
+    // The check is off in the proof of the rule as the requirements word it,
+    // and free in every cycle in the proof of the checked rule.
+    assign achk_en  = ADDR_CHECK ? achk_bit : 1'b0;
+    assign wrap_now = any_wrap || seq_wrap;
 
     // ========================================================================
     // ROB and store queue rules
@@ -334,7 +394,7 @@ module nb_lsu_fv_replay #(
     assign store_take    = store_alloc && !flush_valid && !alloc_fence && (sq_used < 3'd4);
 
     // the oldest load bounds the store queue head
-    assign drain_take    = store_drain && (sq_head != sq_tail) &&
+    assign drain_take    = store_drain && (sq_head != sq_tail) && sq_resolved[sq_head[IDX_W-1:0]] &&
                            !((used != 3'd0) && (sq_head == sq_pos[head[IDX_W-1:0]]));
 
     always_comb begin
@@ -352,10 +412,12 @@ module nb_lsu_fv_replay #(
 
         assume (!(flush_valid && (commit_n != 3'd0)) || (flush_at >= commit_n));
 
-        // ops done at the head, FENCE.TSO among them, execute only there
+        // ops done at the head, FENCE.TSO among them, execute only there,
+        // and a load executes only when its search lets it
         for (int i = 0; i < 4; i++) begin
             assume (!(exec[i] && fence[i] && in_queue[i] && !done[i]) ||
                     ((head_offset[i] == 2'd0) && exec_nocheck[i]));
+            assume (!(exec[i] && in_queue[i] && !done[i]) || srch_go[i]);
         end
     end
 
@@ -371,6 +433,243 @@ module nb_lsu_fv_replay #(
             end else if (flush_valid) begin
                 squash_pending <= 1'b0;
             end
+        end
+    end
+
+    // ========================================================================
+    // Store queue model
+    // ========================================================================
+    // A store's address is fixed at allocation and is seen by a search only
+    // once the store resolves. A FENCE.TSO entry is resolved and writes
+    // nothing.
+    logic [      3:0] sq_fence;
+    logic [      7:0] sq_addr     [0:3];
+    logic [      1:0] sq_size     [0:3];
+    logic [SEQ_W-1:0] sq_num      [0:3];
+    logic [      3:0] sq_numbered;
+    logic             drain_second;
+    logic [IDX_W-1:0] sq_head_idx;
+    logic [      8:0] head_first;
+    logic [      8:0] head_last;
+    logic             head_split;
+    logic [SEQ_W-1:0] seq;
+
+    function automatic logic [8:0] last_byte(input logic [7:0] addr, input logic [1:0] sz);
+        return {1'b0, addr} + ((9'd1 << sz) - 9'd1);
+    endfunction
+
+    function automatic logic overlaps(input logic [8:0] a_first, input logic [8:0] a_last,
+                                      input logic [8:0] b_first, input logic [8:0] b_last);
+        return (a_first <= b_last) && (b_first <= a_last);
+    endfunction
+
+    assign seq         = u_replay.u_store_window.seq_reg;
+    assign sq_head_idx = sq_head[IDX_W-1:0];
+    assign head_first  = {1'b0, sq_addr[sq_head_idx]};
+    assign head_last   = last_byte(sq_addr[sq_head_idx], sq_size[sq_head_idx]);
+    assign head_split  = !sq_fence[sq_head_idx] && (head_last[8:6] != head_first[8:6]);
+
+    // drain passes, two for a store that crosses a line
+    assign drn_fire    = drain_take;
+    assign drain       = drain_take && (!head_split || drain_second);
+    assign drn_writes  = !sq_fence[sq_head_idx];
+    assign drn_line    = {{(`NB_LINE_W - 3) {1'b0}}, drain_second ? head_last[8:6] : head_first[8:6]};
+
+    always_comb begin
+        for (int b = 0; b < `NB_LINE_BYTES; b++) begin
+            logic [8:0] byte_addr;
+            byte_addr   = {drn_line[2:0], 6'(b)};
+            drn_mask[b] = !sq_fence[sq_head_idx] && (byte_addr >= head_first) && (byte_addr <= head_last);
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            drain_second <= 1'b0;
+        end else if (drain) begin
+            drain_second <= 1'b0;
+        end else if (drain_take) begin
+            drain_second <= 1'b1;
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            sq_numbered <= '0;
+        end else begin
+            for (int q = 0; q < 4; q++) begin
+                logic [IDX_W-1:0] tail_offset;
+                tail_offset = IDX_W'(q - sq_tail[IDX_W-1:0]);
+                if ((store_take || (alloc_fence && (alloc_count != 3'd0))) && (tail_offset == 2'd0)) begin
+                    sq_fence[q]    <= !store_take;
+                    sq_resolved[q] <= !store_take;
+                    sq_addr[q]     <= store_addr;
+                    sq_size[q]     <= store_size;
+                    sq_numbered[q] <= 1'b0;
+                end else if (store_resolve[q] && ({1'b0, IDX_W'(q - sq_head_idx)} < sq_used)) begin
+                    sq_resolved[q] <= 1'b1;
+                end
+            end
+
+            // numbers of the older entries, as each search computes them
+            for (int i = 0; i < 4; i++) begin
+                if (exec_hit[i]) begin
+                    for (int k = 0; k < 4; k++) begin
+                        if (PTR_W'(k) < sq_pos[i] - sq_head) begin
+                            sq_numbered[IDX_W'(sq_head_idx + k)] <= 1'b1;
+                            sq_num[IDX_W'(sq_head_idx + k)]      <= seq + SEQ_W'(k);
+                        end
+                    end
+                end
+            end
+            if (drain) sq_numbered[sq_head_idx] <= 1'b0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Search of each load against the older entries
+    // ------------------------------------------------------------------------
+    // A half forwards from the youngest older resolved store that overlaps
+    // it, which must cover the half and lie in one line, or else the load
+    // waits. An unresolved store that overlaps a half and is younger than
+    // that half's forwarding store is dangerous to the load.
+    logic [           3:0] srch_unres;
+    logic [           3:0] srch_split;
+    logic [           3:0] srch_gran1_en;
+    logic [     PTR_W-1:0] srch_bound  [0:3];
+    logic [           3:0] srch_danger [0:3];
+    logic [           3:0] srch_dgran  [0:3];
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic [      7:0] first;
+            logic [      8:0] last;
+            logic [      8:0] part0_last;
+            logic [      8:0] part1_first;
+            logic [      8:0] lo_last;
+            logic [PTR_W-1:0] depth;
+            logic             have_unres;
+            logic [PTR_W-1:0] unres_k;
+            logic             have_fwd_lo;
+            logic             have_fwd_hi;
+            logic [PTR_W-1:0] fwd_lo;
+            logic [PTR_W-1:0] fwd_hi;
+            logic             cover_lo;
+            logic             cover_hi;
+            logic [PTR_W-1:0] bound_lo;
+            logic [PTR_W-1:0] bound_hi;
+
+            first            = exec_pa_low[i*8+:8];
+            last             = last_byte(first, size[i]);
+            srch_gran1_en[i] = (last[8:3] != {1'b0, first[7:3]});
+            srch_split[i]    = (last[8:6] != {1'b0, first[7:6]});
+            part0_last       = srch_gran1_en[i] ? {1'b0, first[7:3], 3'b111} : last;
+            part1_first      = {last[8:3], 3'b000};
+            lo_last          = srch_split[i] ? part0_last : last;
+            depth            = sq_pos[i] - sq_head;
+
+            have_unres  = 1'b0;
+            unres_k     = '0;
+            have_fwd_lo = 1'b0;
+            have_fwd_hi = 1'b0;
+            fwd_lo      = '0;
+            fwd_hi      = '0;
+            cover_lo    = 1'b0;
+            cover_hi    = 1'b0;
+            for (int k = 0; k < 4; k++) begin
+                logic [IDX_W-1:0] q;
+                logic [      8:0] s_first;
+                logic [      8:0] s_last;
+                logic             s_split;
+                logic             ov_lo;
+                logic             ov_hi;
+                q       = IDX_W'(sq_head_idx + k);
+                s_first = {1'b0, sq_addr[q]};
+                s_last  = last_byte(sq_addr[q], sq_size[q]);
+                s_split = (s_last[8:6] != s_first[8:6]);
+                ov_lo   = overlaps(s_first, s_last, {1'b0, first}, lo_last);
+                ov_hi   = srch_split[i] && overlaps(s_first, s_last, part1_first, last);
+                if ((PTR_W'(k) < depth) && !sq_fence[q]) begin
+                    if (!sq_resolved[q] && !have_unres) begin
+                        have_unres = 1'b1;
+                        unres_k    = PTR_W'(k);
+                    end
+                    if (sq_resolved[q] && ov_lo) begin
+                        have_fwd_lo = 1'b1;
+                        fwd_lo      = PTR_W'(k);
+                        cover_lo    = !s_split && (s_first <= {1'b0, first}) && (s_last >= lo_last);
+                    end
+                    if (sq_resolved[q] && ov_hi) begin
+                        have_fwd_hi = 1'b1;
+                        fwd_hi      = PTR_W'(k);
+                        cover_hi    = !s_split && (s_first <= part1_first) && (s_last >= last);
+                    end
+                end
+            end
+
+            srch_danger[i] = '0;
+            srch_dgran[i]  = '0;
+            for (int k = 0; k < 4; k++) begin
+                logic [IDX_W-1:0] q;
+                logic [      8:0] s_first;
+                logic [      8:0] s_last;
+                logic             ov_part0;
+                logic             ov_lo;
+                logic             ov_hi;
+                logic             danger_lo;
+                logic             danger_hi;
+                q         = IDX_W'(sq_head_idx + k);
+                s_first   = {1'b0, sq_addr[q]};
+                s_last    = last_byte(sq_addr[q], sq_size[q]);
+                ov_part0  = overlaps(s_first, s_last, {1'b0, first}, part0_last);
+                ov_lo     = overlaps(s_first, s_last, {1'b0, first}, lo_last);
+                ov_hi     = srch_split[i] && overlaps(s_first, s_last, part1_first, last);
+                danger_lo = ov_lo && (!have_fwd_lo || (PTR_W'(k) > fwd_lo));
+                danger_hi = ov_hi && (!have_fwd_hi || (PTR_W'(k) > fwd_hi));
+                if ((PTR_W'(k) < depth) && !sq_fence[q] && !sq_resolved[q] && (danger_lo || danger_hi)) begin
+                    srch_danger[i][q] = 1'b1;
+                    srch_dgran[i][q]  = !(danger_lo && ov_part0);
+                end
+            end
+
+            // bound: the later of the store after the forwarding store and
+            // the oldest unresolved store, the older of the two halves
+            bound_lo      = (have_fwd_lo && (fwd_lo + 3'd1 > unres_k)) ? depth - fwd_lo - 3'd1 : depth - unres_k;
+            bound_hi      = (have_fwd_hi && (fwd_hi + 3'd1 > unres_k)) ? depth - fwd_hi - 3'd1 : depth - unres_k;
+            srch_unres[i] = have_unres;
+            srch_bound[i] = !have_unres ? '0 :
+                            (srch_split[i] && (bound_hi > bound_lo)) ? bound_hi : bound_lo;
+            srch_go[i]    = (!have_fwd_lo || cover_lo) && (!srch_split[i] || !have_fwd_hi || cover_hi);
+        end
+    end
+
+    // granule indexes of each entry, from its address and size
+    for (genvar g = 0; g < 4; g++) begin : g_hash
+        logic [8:0] entry_last;
+
+        assign entry_last  = last_byte(pa[g][7:0], size[g]);
+        assign gran1_en[g] = (entry_last[8:3] != {1'b0, pa[g][7:3]});
+
+        nb_lsu_gran_hash #(
+            .IDX_W(GRAN_IDX_W)
+        ) u_hash0 (
+            .gran(`NB_GRAN_W'(pa[g][7:3])),
+            .idx (gran0_idx[g])
+        );
+
+        nb_lsu_gran_hash #(
+            .IDX_W(GRAN_IDX_W)
+        ) u_hash1 (
+            .gran(`NB_GRAN_W'(entry_last[8:3])),
+            .idx (gran1_idx[g])
+        );
+    end
+
+    // A dangerous store that leaves the SQ hands its granule to the load
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            danger_out[i]      = drain && danger_left[i][sq_head_idx];
+            danger_out_gran[i] = danger_gran[i][sq_head_idx];
         end
     end
 
@@ -432,7 +731,6 @@ module nb_lsu_fv_replay #(
     logic [      3:0] removed;
     logic [      3:0] alloc_hit;
     logic [      3:0] commit_hit;
-    logic [      3:0] exec_hit;
     logic             resp_credit;
     logic [      3:0] taken_older;
 
@@ -467,7 +765,7 @@ module nb_lsu_fv_replay #(
             head     <= head + commit_count;
             base_tag <= base_tag + TAG_W'(commit_count);
             tail     <= flush_valid ? head + flush_at : tail + alloc_count;
-            sq_head  <= sq_head + PTR_W'(drain_take);
+            sq_head  <= sq_head + PTR_W'(drain);
             if (flush_valid && (flush_at < used)) begin
                 sq_tail <= sq_pos[(head[IDX_W-1:0] + flush_at[IDX_W-1:0]) % 4];
             end else begin
@@ -496,24 +794,34 @@ module nb_lsu_fv_replay #(
             if (exec_hit[i]) begin
                 nocheck[i]    <= exec_nocheck[i];
                 reord[i]      <= exec_reord[i];
-                unres[i]      <= exec_unres[i];
-                split[i]      <= exec_split[i];
+                unres[i]      <= ADDR_CHECK ? srch_unres[i] : exec_unres[i];
+                split[i]      <= srch_split[i];
+                bound[i]      <= srch_bound[i];
+                danger[i]     <= |srch_danger[i];
+                danger_left[i] <= srch_danger[i];
+                danger_gran[i] <= srch_dgran[i];
+                danger_out_seen[i] <= 1'b0;
                 bucket0[i]    <= b0;
                 bucket1[i]    <= b1;
-                pa[i]         <= exec_pa[i*PA_W+:PA_W];
+                pa[i]         <= PA_W'(exec_pa_low[i*8+:8]);
                 snoop0[i]     <= snoop_epochs[b0*EPOCH_W+:EPOCH_W];
                 snoop1[i]     <= snoop_epochs[b1*EPOCH_W+:EPOCH_W];
                 fill_stamp[i] <= fill_epoch;
                 rpl_stamp[i]  <= rpl_epoch;
-                wrapped[i]    <= any_wrap;
+                wrapped[i]    <= wrap_now;
                 snoop_seen[i] <= inv_valid && ((inv_bucket == b0) ||
-                                               (exec_split[i] && (inv_bucket == b1)));
+                                               (srch_split[i] && (inv_bucket == b1)));
                 fill_seen[i]  <= fill_valid;
                 rpl_seen[i]   <= taken_older[i];
                 got_lo[i]     <= 1'b0;
                 got_hi[i]     <= 1'b0;
             end else begin
-                wrapped[i]    <= wrapped[i] || (done[i] && any_wrap);
+                wrapped[i]    <= wrapped[i] || (done[i] && wrap_now);
+                if (danger_out[i]) begin
+                    danger_left[i][sq_head_idx] <= 1'b0;
+                    danger_out_seen[i]          <= 1'b1;
+                    danger_out_idx[i]           <= danger_out_gran[i] ? gran1_idx[i] : gran0_idx[i];
+                end
                 snoop_seen[i] <= snoop_seen[i] ||
                                  (inv_valid && ((inv_bucket == bucket0[i]) ||
                                                 (split[i] && (inv_bucket == bucket1[i]))));
@@ -536,6 +844,7 @@ module nb_lsu_fv_replay #(
     logic [2:0] pass_count;
     logic [3:0] passing;
     logic [3:0] need;
+    logic [3:0] need_rule;
     logic [3:0] replayed;
 
     assign pass_count = u_replay.pass_count;
@@ -549,7 +858,9 @@ module nb_lsu_fv_replay #(
                           !removed[i];
             changed     = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[i] :
                           (filter == `NB_FILTER_NUS_NRM) ? fill_seen[i] : 1'b1;
-            need[i]     = !nocheck[i] && (reord[i] || rpl_seen[i]) && (unres[i] || changed);
+            need_rule[i] = !nocheck[i] && (reord[i] || rpl_seen[i]) && (unres[i] || changed);
+            need[i]      = ADDR_CHECK ? (!nocheck[i] && (danger[i] || ((reord[i] || rpl_seen[i]) && changed))) :
+                                        need_rule[i];
             replayed[i] = got_lo[i] && (!split[i] || got_hi[i]);
         end
     end
@@ -606,7 +917,7 @@ module nb_lsu_fv_replay #(
     localparam F_NOCHECK = F_REORD + 1;
     localparam F_SPLIT   = F_NOCHECK + 1;
     localparam F_TAG     = F_SPLIT + 5 + `NB_SIZE_W;
-    localparam INFO_W    = F_TAG + TAG_W;
+    localparam INFO_W    = F_TAG + TAG_W + 1;
 
     localparam C_SNOOP = 0;
     localparam C_FILL  = 1;
@@ -752,7 +1063,8 @@ module nb_lsu_fv_replay #(
                 // fields as the entry holds them, and events seen since
                 if (st_info[x][F_NOCHECK] != nocheck[e]) fields_ok = 1'b0;
                 if (st_info[x][F_REORD] != reord[e]) fields_ok = 1'b0;
-                if (st_info[x][F_UNRES] != unres[e]) fields_ok = 1'b0;
+                if (ADDR_CHECK ? (danger[e] && !nocheck[e] && !st_info[x][F_UNRES]) :
+                                 (st_info[x][F_UNRES] != unres[e])) fields_ok = 1'b0;
                 if (st_info[x][F_SPLIT] != split[e]) fields_ok = 1'b0;
                 if (st_info[x][F_BUCKET0+:BKT_W] != bucket0[e]) fields_ok = 1'b0;
                 if (st_info[x][F_BUCKET1+:BKT_W] != bucket1[e]) fields_ok = 1'b0;
@@ -776,7 +1088,8 @@ module nb_lsu_fv_replay #(
             end
         end
         if (expect_pos != rd_off) flight_ok = 1'b0;
-        if (u_replay.lo_sent_reg && !(u_replay.rq_valid_reg && !u_replay.rq_last_reg)) lines_ok = 1'b0;
+        if (!ADDR_CHECK && u_replay.lo_sent_reg && !(u_replay.rq_valid_reg && !u_replay.rq_last_reg))
+            lines_ok = 1'b0;
 
         // request stage: index and address of its line
         if (u_replay.rq_valid_reg) begin
@@ -834,6 +1147,152 @@ module nb_lsu_fv_replay #(
             // after the squash only its flush or an empty queue moves on
             assert (!u_replay.wait_flush_reg ||
                     (parked && squash_pending && (squash_offset + 3'd1 == chk_off)));
+        end
+    end
+
+    // ========================================================================
+    // Store numbering and the address check
+    // ========================================================================
+    // Every entry leaves the SQ with the number its searches computed
+    always_comb begin
+        if (!rst && ADDR_CHECK) begin
+            assert (!(drain && sq_numbered[sq_head_idx]) || (seq == sq_num[sq_head_idx]));
+        end
+    end
+
+    localparam GRAN_ENTRIES = 1 << GRAN_IDX_W;
+
+    logic [      3:0] cap_valid;
+    logic [PTR_W-1:0] cap_ptr;
+    logic [      3:0] look_valid;
+    logic [      3:0] look_hit;
+    logic [PTR_W-1:0] look_ptr;
+    logic             numbers_ok;
+    logic             danger_ok;
+    logic             table_ok;
+    logic [GRAN_IDX_W-1:0] head_gran_idx;
+
+    nb_lsu_gran_hash #(
+        .IDX_W(GRAN_IDX_W)
+    ) u_hash_head (
+        .gran(`NB_GRAN_W'(head_first[8:3])),
+        .idx (head_gran_idx)
+    );
+    logic             capture_ok;
+    logic             look_ok;
+
+    assign cap_valid  = u_replay.u_store_window.cap_valid_reg;
+    assign cap_ptr    = u_replay.u_store_window.cap_ptr_reg;
+    assign look_valid = u_replay.u_store_window.look_valid_reg;
+    assign look_hit   = u_replay.u_store_window.look_hit_reg;
+    assign look_ptr   = u_replay.u_store_window.look_ptr_reg;
+
+    always_comb begin
+        numbers_ok = 1'b1;
+        danger_ok  = 1'b1;
+        table_ok   = 1'b1;
+        capture_ok = 1'b1;
+        look_ok    = 1'b1;
+
+        // numbers follow the positions in the SQ
+        for (int q = 0; q < 4; q++) begin
+            logic [PTR_W-1:0] offset;
+            offset = PTR_W'(IDX_W'(q - sq_head_idx));
+            if (sq_numbered[q] && (offset < sq_used) && (sq_num[q] != seq + SEQ_W'(offset))) numbers_ok = 1'b0;
+        end
+        if (drain_second && !(head_split && (sq_used != 3'd0) && sq_resolved[sq_head_idx] &&
+                              ((used == 3'd0) || (sq_pos[head[IDX_W-1:0]] != sq_head)))) numbers_ok = 1'b0;
+
+        if (u_replay.u_store_window.seq_last_reg != seq - SEQ_W'(1)) numbers_ok = 1'b0;
+
+        // the table holds the numbers of stores that left since the last wrap
+        for (int g = 0; g < GRAN_ENTRIES; g++) begin
+            if (u_replay.u_store_window.tbl_valid_reg[g] &&
+                !((u_replay.u_store_window.tbl_num_reg[g] < seq) ||
+                  (drain_second && (u_replay.u_store_window.tbl_num_reg[g] == seq)))) table_ok = 1'b0;
+        end
+
+        // the first pass of a split store has written its granule
+        if (drain_second && !(u_replay.u_store_window.tbl_valid_reg[head_gran_idx] &&
+                              (u_replay.u_store_window.tbl_num_reg[head_gran_idx] == seq))) table_ok = 1'b0;
+        for (int q = 0; q < 4; q++) begin
+            if (sq_fence[q] && !sq_resolved[q] && (PTR_W'(IDX_W'(q - sq_head_idx)) < sq_used)) numbers_ok = 1'b0;
+        end
+
+        for (int i = 0; i < 4; i++) begin
+            logic [     PTR_W-1:0] depth;
+            logic [SEQ_W-1:0]      number;
+            logic [SEQ_W-1:0]      distance;
+            logic [GRAN_IDX_W-1:0] idx;
+            depth    = sq_pos[i] - sq_head;
+            number   = seq + SEQ_W'(depth);
+            idx      = danger_out_idx[i];
+            distance = number - u_replay.u_store_window.tbl_num_reg[idx];
+            if (in_queue[i] && done[i]) begin
+                // dangerous stores still in the SQ lie between its head and the load
+                for (int q = 0; q < 4; q++) begin
+                    logic [PTR_W-1:0] offset;
+                    logic [      8:0] first;
+                    logic [      8:0] last;
+                    logic [      8:0] gran_first;
+                    offset     = PTR_W'(IDX_W'(q - sq_head_idx));
+                    first      = {1'b0, pa[i][7:0]};
+                    last       = last_byte(pa[i][7:0], size[i]);
+                    gran_first = danger_gran[i][q] ? {last[8:3], 3'b000} : {first[8:3], 3'b000};
+                    if (danger_left[i][q] &&
+                        ((offset >= depth) || (depth - offset > bound[i]) || sq_fence[q] ||
+                         !overlaps({1'b0, sq_addr[q]}, last_byte(sq_addr[q], sq_size[q]),
+                                   gran_first, gran_first + 9'd7) ||
+                         (danger_gran[i][q] && !gran1_en[i]))) danger_ok = 1'b0;
+                end
+                if (danger[i] && !unres[i]) danger_ok = 1'b0;
+                if (split[i] != (last_byte(pa[i][7:0], size[i]) >> 6 != {2'b00, pa[i][7:6]})) danger_ok = 1'b0;
+                if (pa[i][PA_W-1:8] != '0) danger_ok = 1'b0;
+                if (danger[i] && !danger_out_seen[i] && (danger_left[i] == 4'b0000)) danger_ok = 1'b0;
+                if ((danger_out_seen[i] || (danger_left[i] != 4'b0000)) && !danger[i]) danger_ok = 1'b0;
+                if (danger_out_seen[i] && (idx != gran0_idx[i]) && !(gran1_en[i] && (idx == gran1_idx[i])))
+                    danger_ok = 1'b0;
+
+                // the granule of a dangerous store that left holds a number
+                // inside the load's bound until a wrap marks the load
+                if (danger_out_seen[i] && (depth >= bound[i])) danger_ok = 1'b0;
+                if (danger_out_seen[i] && !wrapped[i] &&
+                    !(u_replay.u_store_window.tbl_valid_reg[idx] && (distance != '0) &&
+                      (SEQ_W'(distance) <= SEQ_W'(bound[i])) && (distance <= SEQ_W'(4)))) table_ok = 1'b0;
+            end
+        end
+
+        // captured and looked-up window entries are still those loads
+        for (int x = 0; x < 4; x++) begin
+            logic [IDX_W-1:0] e;
+            e = IDX_W'(cap_ptr + x);
+            if (cap_valid[x] && in_queue[e] && done[e] &&
+                ((u_replay.u_store_window.cap_sq_pos_reg[x*PTR_W+:PTR_W] != sq_pos[e]) ||
+                 (u_replay.u_store_window.cap_bound_reg[x*PTR_W+:PTR_W] != bound[e]) ||
+                 (u_replay.u_store_window.cap_gran0_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran0_idx[e]) ||
+                 (u_replay.u_store_window.cap_gran1_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran1_idx[e]) ||
+                 (u_replay.u_store_window.cap_gran1_en_reg[x] != gran1_en[e]))) capture_ok = 1'b0;
+            e = IDX_W'(look_ptr + x);
+            if (look_valid[x] && in_queue[e] && done[e]) begin
+                if (sq_head != sq_pos[e]) look_ok = 1'b0;
+                if (danger_out_seen[e] && !wrapped[e] && !look_hit[x]) look_ok = 1'b0;
+            end
+        end
+
+        // A first line sent alone waits in the request stage with its load
+        // captured, or has just left it with the load looked up, so a write
+        // of the check bit cannot hold back its second line.
+        if (u_replay.lo_sent_reg &&
+            !((u_replay.rq_valid_reg && !u_replay.rq_last_reg && cap_valid[0] && (cap_ptr == rpl_ptr)) ||
+              (!u_replay.rq_valid_reg && u_replay.s1_valid_reg && !u_replay.s1_last_reg && look_valid[0] &&
+               (look_ptr == rpl_ptr)))) look_ok = 1'b0;
+
+        if (!rst && ADDR_CHECK) begin
+            assert (numbers_ok);
+            assert (danger_ok);
+            assert (table_ok);
+            assert (capture_ok);
+            assert (look_ok);
         end
     end
 

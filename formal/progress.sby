@@ -9,7 +9,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top nb_lsu_fv_progress nb_lsu_replay_filter.v nb_lsu_replay_cmp.v nb_lsu_replay.v nb_lsu_fv_progress.sv
+read_slang -I . --top nb_lsu_fv_progress nb_lsu_replay_filter.v nb_lsu_replay_cmp.v nb_lsu_replay.v nb_lsu_store_window.v nb_lsu_gran_hash.v nb_lsu_fv_progress.sv
 prep -top nb_lsu_fv_progress
 
 [files]
@@ -17,4 +17,6 @@ rtl/include/nb_lsu_defs.vh
 rtl/nb_lsu_replay_filter.v
 rtl/nb_lsu_replay_cmp.v
 rtl/nb_lsu_replay.v
+rtl/nb_lsu_store_window.v
+rtl/nb_lsu_gran_hash.v
 formal/nb_lsu_fv_progress.sv
