@@ -528,13 +528,17 @@ bind nb_lsu_load_queue nb_lsu_order_sva #(
 );
 
 // ============================================================================
-// No reordered load passes the check unreplayed, and the head passes in time
+// No load passes the check unreplayed when the rule needs a replay, store
+// numbers, and the head passes in time
 // ============================================================================
 module nb_lsu_replay_rule_sva #(
     parameter LQ_DEPTH = 96,
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter LQ_PTR_W = LQ_IDX_W + 1,
-    parameter SQ_PTR_W = 7,
+    parameter SQ_DEPTH = 64,
+    parameter SQ_IDX_W = $clog2(SQ_DEPTH),
+    parameter SQ_PTR_W = SQ_IDX_W + 1,
+    parameter SEQ_W    = 16,
     parameter BOUND    = 11
 ) (
     input logic                  clk,
@@ -569,7 +573,32 @@ module nb_lsu_replay_rule_sva #(
     input logic                  hop_rd_valid,
     input logic                  hop_late_valid,
     input logic                  flush_valid,
-    input logic                  squash_valid
+    input logic                  squash_valid,
+
+    // address check, store queue state and the searches of both pipes
+    input logic                  achk_en,
+    input logic [   SEQ_W-1:0]   seq,
+    input logic                  sq_drain,
+    input logic [SQ_DEPTH-1:0]   sq_valid,
+    input logic [SQ_DEPTH-1:0]   sq_resolved,
+    input logic [SQ_DEPTH-1:0]   sq_s2_resolves,
+    input logic [SQ_DEPTH-1:0]   sq_fault,
+    input logic [SQ_DEPTH-1:0]   sq_split,
+    input logic [SQ_DEPTH-1:0]   sq_lo_ok,
+    input logic [SQ_DEPTH-1:0]   sq_hi_ok,
+    input logic [SQ_DEPTH-1:0]   sq_s2_hit_lo,
+    input logic [SQ_DEPTH-1:0]   sq_s2_hit_hi,
+    input logic [        41:0]   sq_line_lo [0:SQ_DEPTH-1],
+    input logic [        41:0]   sq_line_hi [0:SQ_DEPTH-1],
+    input logic [        63:0]   sq_mask_lo [0:SQ_DEPTH-1],
+    input logic [        63:0]   sq_mask_hi [0:SQ_DEPTH-1],
+    input logic [        47:0]   tlb_paddr,
+    input logic [           1:0] srch_valid,
+    input logic [          83:0] srch_line,
+    input logic [         127:0] srch_mask,
+    input logic [2*SQ_PTR_W-1:0] srch_sq_pos,
+    input logic [2*LQ_IDX_W-1:0] srch_idx,
+    input logic [           1:0] srch_high
 );
 
     // Entry flags as the window showed them once the entry had executed
@@ -688,7 +717,152 @@ module nb_lsu_replay_rule_sva #(
         end
     end
 
+    // ------------------------------------------------------------------------
+    // Stores that can change a load's value unseen
+    // ------------------------------------------------------------------------
+    // Each search records the older stores that are unresolved and younger
+    // than the youngest older resolved store that overlaps that half. Such a
+    // store makes the load dangerous once its address turns out to overlap.
+    // The record of a slot is dropped when the SQ entry leaves.
+    logic [SQ_DEPTH-1:0] cand_lo   [0:LQ_DEPTH-1];
+    logic [SQ_DEPTH-1:0] cand_hi   [0:LQ_DEPTH-1];
+    logic [        41:0] half_line [0:LQ_DEPTH-1][0:1];
+    logic [        63:0] half_mask [0:LQ_DEPTH-1][0:1];
+    logic [LQ_DEPTH-1:0] danger;
+    logic [LQ_DEPTH-1:0] achk_seen;
+    logic [SQ_DEPTH-1:0] sq_lo_ok_last;
+    logic [SQ_DEPTH-1:0] sq_hi_ok_last;
+    logic [SQ_DEPTH-1:0] srch_cand  [0:1];
+    logic [SQ_DEPTH-1:0] srch_older [0:1];
+    logic [   SEQ_W-1:0] number     [0:SQ_DEPTH-1];
+    logic [SQ_DEPTH-1:0] numbered;
+
+    function automatic int unsigned sq_lin(input logic [SQ_PTR_W-1:0] ptr);
+        return ptr[SQ_IDX_W] * SQ_DEPTH + ptr[SQ_IDX_W-1:0];
+    endfunction
+
+    for (genvar p = 0; p < 2; p++) begin : g_search
+        always_comb begin
+            logic [41:0] ld_line;
+            logic [63:0] ld_mask;
+            int unsigned older_n;
+            int          fwd_k;
+            ld_line  = srch_line[p*42+:42];
+            ld_mask  = srch_mask[p*64+:64];
+            older_n  = (sq_lin(srch_sq_pos[p*SQ_PTR_W+:SQ_PTR_W]) + 2 * SQ_DEPTH - sq_lin(sq_head_ptr)) %
+                       (2 * SQ_DEPTH);
+            fwd_k    = -1;
+            srch_cand[p]  = '0;
+            srch_older[p] = '0;
+            for (int k = 0; k < SQ_DEPTH; k++) begin
+                int unsigned e;
+                logic [41:0] lo_line;
+                logic [41:0] hi_line;
+                logic        lo_hit;
+                logic        hi_hit;
+                e       = (sq_head_ptr[SQ_IDX_W-1:0] + k) % SQ_DEPTH;
+                lo_line = sq_s2_hit_lo[e] ? tlb_paddr[47:6] : sq_line_lo[e];
+                hi_line = sq_s2_hit_hi[e] ? tlb_paddr[47:6] : sq_line_hi[e];
+                lo_hit  = (sq_lo_ok[e] || sq_s2_hit_lo[e]) && (lo_line == ld_line) && |(sq_mask_lo[e] & ld_mask);
+                hi_hit  = (sq_hi_ok[e] || sq_s2_hit_hi[e]) && (hi_line == ld_line) && |(sq_mask_hi[e] & ld_mask);
+                if (sq_valid[e] && (k < older_n)) begin
+                    srch_older[p][e] = 1'b1;
+                    if (!sq_fault[e] && (lo_hit || hi_hit)) fwd_k = k;
+                end
+            end
+            for (int k = 0; k < SQ_DEPTH; k++) begin
+                int unsigned e;
+                e = (sq_head_ptr[SQ_IDX_W-1:0] + k) % SQ_DEPTH;
+                if (srch_older[p][e] && !sq_resolved[e] && !sq_s2_resolves[e] && (k > fwd_k))
+                    srch_cand[p][e] = 1'b1;
+            end
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        sq_lo_ok_last <= sq_lo_ok;
+        sq_hi_ok_last <= sq_hi_ok;
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            danger    <= '0;
+            achk_seen <= '0;
+            numbered  <= '0;
+            for (int i = 0; i < LQ_DEPTH; i++) begin
+                cand_lo[i] <= '0;
+                cand_hi[i] <= '0;
+            end
+        end else begin
+            // a half of a candidate store resolves onto the load's bytes
+            for (int e = 0; e < SQ_DEPTH; e++) begin
+                logic lo_new;
+                logic hi_new;
+                lo_new = sq_lo_ok[e] && !sq_lo_ok_last[e] && !sq_fault[e];
+                hi_new = sq_hi_ok[e] && !sq_hi_ok_last[e] && !sq_fault[e];
+                if (lo_new || hi_new) begin
+                    for (int i = 0; i < LQ_DEPTH; i++) begin
+                        for (int h = 0; h < 2; h++) begin
+                            if ((h == 0) ? cand_lo[i][e] : cand_hi[i][e]) begin
+                                if ((lo_new && (sq_line_lo[e] == half_line[i][h]) &&
+                                     |(sq_mask_lo[e] & half_mask[i][h])) ||
+                                    (hi_new && (sq_line_hi[e] == half_line[i][h]) &&
+                                     |(sq_mask_hi[e] & half_mask[i][h])))
+                                    danger[i] <= 1'b1;
+                            end
+                        end
+                    end
+                end
+            end
+            for (int i = 0; i < LQ_DEPTH; i++) begin
+                cand_lo[i]   <= cand_lo[i] & sq_valid;
+                cand_hi[i]   <= cand_hi[i] & sq_valid;
+                achk_seen[i] <= achk_seen[i] || achk_en;
+            end
+
+            // a new search of the first half starts the record again
+            for (int p = 0; p < 2; p++) begin
+                int unsigned i;
+                i = srch_idx[p*LQ_IDX_W+:LQ_IDX_W];
+                if (srch_valid[p]) begin
+                    half_line[i][srch_high[p]] <= srch_line[p*42+:42];
+                    half_mask[i][srch_high[p]] <= srch_mask[p*64+:64];
+                    if (srch_high[p]) begin
+                        cand_hi[i] <= srch_cand[p];
+                    end else begin
+                        cand_lo[i]   <= srch_cand[p];
+                        cand_hi[i]   <= '0;
+                        danger[i]    <= 1'b0;
+                        achk_seen[i] <= achk_en;
+                    end
+                end
+            end
+
+            // numbers of the older entries as each search computes them
+            numbered <= numbered & sq_valid;
+            for (int p = 0; p < 2; p++) begin
+                if (srch_valid[p]) begin
+                    for (int k = 0; k < SQ_DEPTH; k++) begin
+                        int unsigned e;
+                        e = (sq_head_ptr[SQ_IDX_W-1:0] + k) % SQ_DEPTH;
+                        if (srch_older[p][e]) begin
+                            numbered[e] <= 1'b1;
+                            number[e]   <= seq + SEQ_W'(k);
+                        end
+                    end
+                end
+            end
+            if (sq_drain) numbered[sq_head_ptr[SQ_IDX_W-1:0]] <= 1'b0;
+        end
+    end
+
+    // Every SQ entry leaves with the number its searches computed
+    a_store_number :
+    assert property (@(posedge clk) disable iff (rst)
+        (sq_drain && numbered[sq_head_ptr[SQ_IDX_W-1:0]]) |-> (seq == number[sq_head_ptr[SQ_IDX_W-1:0]]));
+
     logic pass_ok;
+    logic pass_checked_ok;
 
     // A load passing on its replay took a read performed after every younger
     // entry had executed. Dropped reads and reads sent again mark nothing.
@@ -705,30 +879,44 @@ module nb_lsu_replay_rule_sva #(
         end
     end
 
+    // With the check off for the load's whole life the rule is the
+    // requirements' wording. In every case a dangerous store, or a reordered
+    // load whose epoch changed, needs a replay.
     always_comb begin
-        pass_ok = 1'b1;
+        pass_ok         = 1'b1;
+        pass_checked_ok = 1'b1;
         for (int k = 0; k < 4; k++) begin
             int unsigned e;
             logic        changed;
+            logic        nocheck;
+            logic        reord;
+            logic        unres;
             logic        need;
+            logic        need_checked;
+            logic        replayed;
             e       = (chk_ptr[LQ_IDX_W-1:0] + k) % LQ_DEPTH;
             changed = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[e] :
                       (filter == `NB_FILTER_NUS_NRM) ? fill_seen[e] : 1'b1;
             // the window shows the checked entries themselves while nothing is in flight
-            if (rpl_ptr == chk_ptr) begin
-                need = !win_nocheck[k] && (win_reord[k] || rpl_seen[e]) && (win_unres[k] || changed);
-            end else begin
-                need = !seen_nocheck[e] && (seen_reord[e] || rpl_seen[e]) && (seen_unres[e] || changed);
-            end
-            pass_need[k] = need;
-            if ((k < pass_count) && !remove[e] && need && !(got_lo[e] && (!split[e] || got_hi[e]))) begin
-                pass_ok = 1'b0;
+            nocheck      = (rpl_ptr == chk_ptr) ? win_nocheck[k] : seen_nocheck[e];
+            reord        = (rpl_ptr == chk_ptr) ? win_reord[k] : seen_reord[e];
+            unres        = (rpl_ptr == chk_ptr) ? win_unres[k] : seen_unres[e];
+            need         = !nocheck && (reord || rpl_seen[e]) && (unres || changed);
+            need_checked = !nocheck && (danger[e] || ((reord || rpl_seen[e]) && changed));
+            replayed     = got_lo[e] && (!split[e] || got_hi[e]);
+            pass_need[k] = (achk_seen[e] || achk_en) ? need_checked : need;
+            if ((k < pass_count) && !remove[e] && !replayed) begin
+                if (need && !achk_seen[e] && !achk_en) pass_ok = 1'b0;
+                if (need_checked) pass_checked_ok = 1'b0;
             end
         end
     end
 
     a_replay_before_pass :
     assert property (@(posedge clk) disable iff (rst) pass_ok);
+
+    a_replay_checked_before_pass :
+    assert property (@(posedge clk) disable iff (rst) pass_checked_ok);
 
     // Progress is counted only while the L1D answers hit, no head op uses
     // the replay port, the filter is not written and every squash is
@@ -781,7 +969,9 @@ endmodule
 
 bind nb_lsu nb_lsu_replay_rule_sva #(
     .LQ_DEPTH(LQ_DEPTH),
-    .SQ_PTR_W(SQ_PTR_W)
+    .SQ_DEPTH(SQ_DEPTH),
+    .SQ_PTR_W(SQ_PTR_W),
+    .SEQ_W   (SEQ_W)
 ) u_replay_rule_sva (
     .clk           (clk),
     .rst           (rst),
@@ -815,7 +1005,30 @@ bind nb_lsu nb_lsu_replay_rule_sva #(
     .hop_rd_valid  (u_replay.hop_rd_valid),
     .hop_late_valid(u_replay.hop_late_valid),
     .flush_valid   (s_flush_valid),
-    .squash_valid  (m_squash_valid)
+    .squash_valid  (m_squash_valid),
+    .achk_en       (achk_en),
+    .seq           (u_replay.u_store_window.seq_reg),
+    .sq_drain      (sq_drain),
+    .sq_valid      (u_store_queue.valid_reg),
+    .sq_resolved   (u_store_queue.resolved),
+    .sq_s2_resolves(u_store_queue.s2_resolves),
+    .sq_fault      (u_store_queue.fault_reg),
+    .sq_split      (u_store_queue.split_reg),
+    .sq_lo_ok      (u_store_queue.lo_ok_reg),
+    .sq_hi_ok      (u_store_queue.hi_ok_reg),
+    .sq_s2_hit_lo  (u_store_queue.s2_hit_lo),
+    .sq_s2_hit_hi  (u_store_queue.s2_hit_hi),
+    .sq_line_lo    (u_store_queue.line_lo_reg),
+    .sq_line_hi    (u_store_queue.line_hi_reg),
+    .sq_mask_lo    (u_store_queue.mask_lo_reg),
+    .sq_mask_hi    (u_store_queue.mask_hi_reg),
+    .tlb_paddr     (u_store_queue.m_tlb_resp_paddr),
+    .srch_valid    ({u_load_pipe1.srch_valid, u_load_pipe0.srch_valid}),
+    .srch_line     ({u_load_pipe1.srch_line, u_load_pipe0.srch_line}),
+    .srch_mask     ({u_load_pipe1.srch_mask, u_load_pipe0.srch_mask}),
+    .srch_sq_pos   ({u_load_pipe1.srch_sq_pos, u_load_pipe0.srch_sq_pos}),
+    .srch_idx      ({u_load_pipe1.l2_idx_reg, u_load_pipe0.l2_idx_reg}),
+    .srch_high     ({u_load_pipe1.l2_high_reg, u_load_pipe0.l2_high_reg})
 );
 
 // ============================================================================
