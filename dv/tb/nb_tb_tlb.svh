@@ -116,8 +116,8 @@ class nb_tb_tlb;
             faults++;
           end else begin
             misses++;
-            fault[p] = $urandom();
-            io[p]    = 1'b0;
+            fault[p]     = pagemap.pages.exists(vpn) ? pagemap.pages[vpn].fault : `NB_TLB_PAGE;
+            io[p]        = 1'b0;
             pending[vpn] = cycle;
           end
         end else begin
