@@ -76,6 +76,11 @@ TOP_TESTS  += dr03_fence_tso.rvwmo.71 dr03_fence_tso.tso.72 dr05_tso_mp.tso.73 \
               compare_inv_flush.rvwmo.81 compare_inv_flush.tso.82 write_restore.rvwmo.83 \
               write_restore.tso.84 pred_flushed.rvwmo.85 pred_flushed.tso.86
 
+# Two harts: resets of both and of one in mid-traffic, DTLB faults, IRIW with agent readers
+TOP_TESTS  += mp_reset.rvwmo.141 mp_reset.tso.142 mp_reset_one.rvwmo.143 mp_reset_one.tso.144 \
+              mp_faults.tso.145 mp_faults.rvwmo.146 litmus_iriw_readers.rvwmo.147 \
+              litmus_iriw_readers.tso.148
+
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
 

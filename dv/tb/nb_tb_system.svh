@@ -61,6 +61,7 @@ class nb_tb_system;
   event              reset_released[HARTS];
   int                resets[HARTS];
   int                agent_reader_runs;
+  string             agent_threads;
 
   function new(virtual nb_lsu_if vif0, virtual nb_lsu_if vif1);
     vifs[0]   = vif0;
@@ -616,6 +617,17 @@ class nb_tb_system;
     string       used_text;
 
     if (!$value$plusargs("LITMUS=%s", text)) text = test.substr(7, test.len() - 1);
+
+    // A shape named with _readers or _writers puts its agents on those threads only
+    if (!$value$plusargs("AGENTS=%s", agent_threads)) agent_threads = "";
+    for (int k = 0; k < 2; k++) begin
+      string suffix;
+      suffix = (k == 0) ? "_readers" : "_writers";
+      if (text.len() > suffix.len() && text.substr(text.len() - suffix.len(), text.len() - 1) == suffix) begin
+        agent_threads = suffix.substr(1, suffix.len() - 1);
+        text          = text.substr(0, text.len() - suffix.len() - 1);
+      end
+    end
     shape = shape_name(text.tolower());
     if (shape == "") $fatal(1, "unknown litmus shape %s", text);
     if (!$value$plusargs("ITER=%d", iterations)) iterations = LITMUS_RUNS;
@@ -678,7 +690,6 @@ class nb_tb_system;
     longint            started;
     int                extra;
     bit                agent_readers;
-    string             agents_text;
 
     $cast(sink, board);
 
@@ -718,8 +729,7 @@ class nb_tb_system;
     agents.delete();
     hart  = 0;
     extra = (shape.threads > HARTS) ? shape.threads - HARTS : 0;
-    if (!$value$plusargs("AGENTS=%s", agents_text)) agents_text = "";
-    agent_readers = (agents_text == "readers") || (agents_text != "writers" && $urandom_range(1));
+    agent_readers = (agent_threads == "readers") || (agent_threads != "writers" && $urandom_range(1));
     if (extra > 0 && agent_readers) agent_reader_runs++;
     for (int t = 0; t < shape.threads; t++) begin
       shape.thread_ops(t, thread);
