@@ -10,6 +10,8 @@ module nb_lsu #(
     parameter SSIT_ENTRIES = 2048,
     parameter LFST_ENTRIES = 64,
     parameter EPOCH_W      = `NB_EPOCH_W,
+    parameter SEQ_W        = `NB_SEQ_W,
+    parameter GRAN_IDX_W   = `NB_GRAN_IDX_W,
     parameter LQ_IDX_W     = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W     = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W     = LQ_IDX_W + 1,
@@ -273,6 +275,10 @@ module nb_lsu #(
     wire [2*EPOCH_W-1:0]         wr_fill;
     wire [2*EPOCH_W-1:0]         wr_rpl;
     wire [1:0]                   wr_wrapped;
+    wire [2*SQ_PTR_W-1:0]        wr_bound;
+    wire [2*GRAN_IDX_W-1:0]  wr_gran0;
+    wire [2*GRAN_IDX_W-1:0]  wr_gran1;
+    wire [1:0]                   wr_gran1_en;
 
     // load pipes to store queue and store buffer
     wire [1:0]                   srch_valid;
@@ -287,6 +293,7 @@ module nb_lsu #(
     wire [1:0]                   srch_wait_data;
     wire [1:0]                   srch_unres;
     wire [2*`NB_SSIT_IDX_W-1:0]  srch_unres_ssit;
+    wire [2*SQ_PTR_W-1:0]        srch_bound;
     wire [2*SQ_PTR_W-1:0]        pred_ptr;
     wire [1:0]                   pred_pending;
     wire [1:0]                   sbs_valid;
@@ -307,6 +314,7 @@ module nb_lsu #(
     wire [`NB_LINE_BYTES-1:0]    drn_mask;
     wire [`NB_XLEN-1:0]          drn_data;
     wire [`NB_DRN_W-1:0]         drn_kind;
+    wire                         drn_writes;
     wire                         sq_cm_valid;
     wire [`NB_OP_W-1:0]          sq_cm_op;
     wire [`NB_PA_W-1:0]          sq_cm_pa;
@@ -325,8 +333,16 @@ module nb_lsu #(
     wire                         fill_wrap;
     wire                         rpl_wrap;
     wire                         any_wrap;
+    wire                         seq_wrap;
+    wire                         drn_fire;
+    wire                         lq_any_wrap;
 
     // check window and replay
+    wire [4*SQ_PTR_W-1:0]        win_sq_pos;
+    wire [4*SQ_PTR_W-1:0]        win_bound;
+    wire [4*GRAN_IDX_W-1:0]      win_gran0;
+    wire [4*GRAN_IDX_W-1:0]      win_gran1;
+    wire [3:0]                   win_gran1_en;
     wire [3:0]                   win_valid;
     wire [3:0]                   win_done;
     wire [3:0]                   win_nocheck;
@@ -391,6 +407,7 @@ module nb_lsu #(
     // configuration and counters
     wire                         mode;
     wire [`NB_FILTER_W-1:0]      filter;
+    wire                         achk_en;
     wire                         pred_enable;
     wire [31:0]                  pred_clear_period;
     wire                         mode_hold;
@@ -412,6 +429,9 @@ module nb_lsu #(
     wire                         cnt_squash_both;
     wire                         cnt_squash_other;
     wire                         cnt_conflict;
+    wire                         cnt_replay_unres;
+    wire                         cnt_replay_epoch;
+    wire [2:0]                   cnt_check_saved;
 
     // ========================================================================
     // Queue control
@@ -521,9 +541,10 @@ module nb_lsu #(
     // Load pipes
     // ========================================================================
     nb_lsu_load_pipe #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_pipe0 (
         .clk              (clk),
         .rst              (rst),
@@ -587,6 +608,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[0]),
         .srch_unres       (srch_unres[0]),
         .srch_unres_ssit  (srch_unres_ssit[0 +: `NB_SSIT_IDX_W]),
+        .srch_bound       (srch_bound[0 +: SQ_PTR_W]),
         .pred_ptr         (pred_ptr[0 +: SQ_PTR_W]),
         .pred_pending     (pred_pending[0]),
         .sbs_valid        (sbs_valid[0]),
@@ -600,6 +622,11 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
+        .seq_wrap         (seq_wrap),
+        .walk_done        (m_tlb_walk_done),
+        .sq_head_ptr      (sq_head_ptr),
+        .sq_data_valid    (sq_data_valid),
+        .sq_data_idx      (sq_data_idx),
         .wr_valid         (wr_valid[0]),
         .wr_idx           (wr_idx[0 +: LQ_IDX_W]),
         .wr_done          (wr_done[0]),
@@ -623,6 +650,10 @@ module nb_lsu #(
         .wr_fill          (wr_fill[0 +: EPOCH_W]),
         .wr_rpl           (wr_rpl[0 +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[0]),
+        .wr_bound         (wr_bound[0 +: SQ_PTR_W]),
+        .wr_gran0         (wr_gran0[0 +: GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[0 +: GRAN_IDX_W]),
+        .wr_gran1_en      (wr_gran1_en[0]),
         .fault_valid      (fault_valid[0]),
         .fault_tag        (fault_tag[0 +: `NB_TAG_W]),
         .fault_cause      (fault_cause[0 +: `NB_CAUSE_W]),
@@ -632,9 +663,10 @@ module nb_lsu #(
     );
 
     nb_lsu_load_pipe #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_pipe1 (
         .clk              (clk),
         .rst              (rst),
@@ -698,6 +730,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data[1]),
         .srch_unres       (srch_unres[1]),
         .srch_unres_ssit  (srch_unres_ssit[`NB_SSIT_IDX_W +: `NB_SSIT_IDX_W]),
+        .srch_bound       (srch_bound[SQ_PTR_W +: SQ_PTR_W]),
         .pred_ptr         (pred_ptr[SQ_PTR_W +: SQ_PTR_W]),
         .pred_pending     (pred_pending[1]),
         .sbs_valid        (sbs_valid[1]),
@@ -711,6 +744,11 @@ module nb_lsu #(
         .snoop_wrap       (snoop_wrap),
         .fill_wrap        (fill_wrap),
         .rpl_wrap         (rpl_wrap),
+        .seq_wrap         (seq_wrap),
+        .walk_done        (m_tlb_walk_done),
+        .sq_head_ptr      (sq_head_ptr),
+        .sq_data_valid    (sq_data_valid),
+        .sq_data_idx      (sq_data_idx),
         .wr_valid         (wr_valid[1]),
         .wr_idx           (wr_idx[LQ_IDX_W +: LQ_IDX_W]),
         .wr_done          (wr_done[1]),
@@ -734,6 +772,10 @@ module nb_lsu #(
         .wr_fill          (wr_fill[EPOCH_W +: EPOCH_W]),
         .wr_rpl           (wr_rpl[EPOCH_W +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[1]),
+        .wr_bound         (wr_bound[SQ_PTR_W +: SQ_PTR_W]),
+        .wr_gran0         (wr_gran0[GRAN_IDX_W +: GRAN_IDX_W]),
+        .wr_gran1         (wr_gran1[GRAN_IDX_W +: GRAN_IDX_W]),
+        .wr_gran1_en      (wr_gran1_en[1]),
         .fault_valid      (fault_valid[1]),
         .fault_tag        (fault_tag[`NB_TAG_W +: `NB_TAG_W]),
         .fault_cause      (fault_cause[`NB_CAUSE_W +: `NB_CAUSE_W]),
@@ -746,9 +788,10 @@ module nb_lsu #(
     // Load queue
     // ========================================================================
     nb_lsu_load_queue #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_load_queue (
         .clk            (clk),
         .rst            (rst),
@@ -821,6 +864,10 @@ module nb_lsu #(
         .wr_fill        (wr_fill),
         .wr_rpl         (wr_rpl),
         .wr_wrapped     (wr_wrapped),
+        .wr_bound       (wr_bound),
+        .wr_gran0       (wr_gran0),
+        .wr_gran1       (wr_gran1),
+        .wr_gran1_en    (wr_gran1_en),
         .ev_fill_valid  (s_l1ev_fill_valid),
         .ev_fill_mshr   (s_l1ev_fill_mshr),
         .walk_done      (m_tlb_walk_done),
@@ -828,7 +875,7 @@ module nb_lsu #(
         .sq_res_ptr     (sq_res_ptr),
         .sq_data_valid  (sq_data_valid),
         .sq_data_idx    (sq_data_idx),
-        .any_wrap       (any_wrap),
+        .any_wrap       (lq_any_wrap),
         .win_valid      (win_valid),
         .win_done       (win_done),
         .win_nocheck    (win_nocheck),
@@ -842,6 +889,11 @@ module nb_lsu #(
         .win_bucket1    (win_bucket1),
         .win_fill       (win_fill),
         .win_rpl        (win_rpl),
+        .win_sq_pos     (win_sq_pos),
+        .win_bound      (win_bound),
+        .win_gran0      (win_gran0),
+        .win_gran1      (win_gran1),
+        .win_gran1_en   (win_gran1_en),
         .det_tag        (det_tag),
         .det_pa         (det_pa),
         .det_pa_hi      (det_pa_hi),
@@ -929,6 +981,7 @@ module nb_lsu #(
         .srch_wait_data   (srch_wait_data),
         .srch_unres       (srch_unres),
         .srch_unres_ssit  (srch_unres_ssit),
+        .srch_bound       (srch_bound),
         .pred_ptr         (pred_ptr),
         .pred_pending     (pred_pending),
         .res_valid        (sq_res_valid),
@@ -946,6 +999,7 @@ module nb_lsu #(
         .drn_mask         (drn_mask),
         .drn_data         (drn_data),
         .drn_kind         (drn_kind),
+        .drn_writes       (drn_writes),
         .drain            (sq_drain),
         .cm_valid         (sq_cm_valid),
         .cm_op            (sq_cm_op),
@@ -961,14 +1015,24 @@ module nb_lsu #(
     // ========================================================================
     // Replay and compare
     // ========================================================================
+    // A store pass is accepted by the store buffer
+    assign drn_fire = drn_valid && drn_ready;
+
+    // A sequence wrap clears the granule table, so loads in flight are marked
+    // as for an epoch wrap and take the unresolved replay
+    assign lq_any_wrap = any_wrap || seq_wrap;
+
     nb_lsu_replay #(
-        .LQ_DEPTH (LQ_DEPTH),
-        .SQ_DEPTH (SQ_DEPTH),
-        .EPOCH_W  (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .SEQ_W     (SEQ_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_replay (
         .clk                 (clk),
         .rst                 (rst),
         .filter              (filter),
+        .achk_en             (achk_en),
         .s_ev_inv_valid      (s_l1ev_inv_valid),
         .s_ev_inv_line       (s_l1ev_inv_line),
         .s_ev_fill_valid     (s_l1ev_fill_valid),
@@ -980,6 +1044,12 @@ module nb_lsu #(
         .fill_wrap           (fill_wrap),
         .rpl_wrap            (rpl_wrap),
         .any_wrap            (any_wrap),
+        .drain               (sq_drain),
+        .drn_fire            (drn_fire),
+        .drn_writes          (drn_writes),
+        .drn_line            (drn_line),
+        .drn_mask            (drn_mask),
+        .seq_wrap            (seq_wrap),
         .lq_head_ptr         (lq_head_ptr),
         .lq_tail_ptr         (lq_tail_ptr),
         .sq_head_ptr         (sq_head_ptr),
@@ -1002,6 +1072,11 @@ module nb_lsu #(
         .win_bucket1         (win_bucket1),
         .win_fill            (win_fill),
         .win_rpl             (win_rpl),
+        .win_sq_pos          (win_sq_pos),
+        .win_bound           (win_bound),
+        .win_gran0           (win_gran0),
+        .win_gran1           (win_gran1),
+        .win_gran1_en        (win_gran1_en),
         .det_tag             (det_tag),
         .det_pa              (det_pa),
         .det_pa_hi           (det_pa_hi),
@@ -1052,7 +1127,10 @@ module nb_lsu #(
         .cnt_squash_unres    (cnt_squash_unres),
         .cnt_squash_epoch    (cnt_squash_epoch),
         .cnt_squash_both     (cnt_squash_both),
-        .cnt_squash_other    (cnt_squash_other)
+        .cnt_squash_other    (cnt_squash_other),
+        .cnt_replay_unres    (cnt_replay_unres),
+        .cnt_replay_epoch    (cnt_replay_epoch),
+        .cnt_check_saved     (cnt_check_saved)
     );
 
     // ========================================================================
@@ -1152,6 +1230,7 @@ module nb_lsu #(
         .s_apb_pslverr     (s_apb_pslverr),
         .mode              (mode),
         .filter            (filter),
+        .achk_en           (achk_en),
         .pred_enable       (pred_enable),
         .pred_clear_period (pred_clear_period),
         .mode_hold         (mode_hold),
@@ -1179,8 +1258,8 @@ module nb_lsu #(
     assign cnt_inc[`NB_CNT_STALL_TLB_MISS*`NB_CNT_INC_W +: `NB_CNT_INC_W] = {2'b00, cnt_tlb_miss};
     assign cnt_inc[`NB_CNT_PRED_CONFLICT*`NB_CNT_INC_W +: `NB_CNT_INC_W]  = {2'b00, cnt_conflict};
     assign cnt_inc[`NB_CNT_SQUASH_OTHER*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_squash_other};
-    assign cnt_inc[`NB_CNT_REPLAY_UNRES*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
-    assign cnt_inc[`NB_CNT_REPLAY_EPOCH*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {`NB_CNT_INC_W{1'b0}};
-    assign cnt_inc[`NB_CNT_CHECK_SAVED*`NB_CNT_INC_W +: `NB_CNT_INC_W]    = {`NB_CNT_INC_W{1'b0}};
+    assign cnt_inc[`NB_CNT_REPLAY_UNRES*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_replay_unres};
+    assign cnt_inc[`NB_CNT_REPLAY_EPOCH*`NB_CNT_INC_W +: `NB_CNT_INC_W]   = {2'b00, cnt_replay_epoch};
+    assign cnt_inc[`NB_CNT_CHECK_SAVED*`NB_CNT_INC_W +: `NB_CNT_INC_W]    = cnt_check_saved;
 
 endmodule
