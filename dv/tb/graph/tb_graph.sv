@@ -388,6 +388,36 @@ module tb_graph;
   endtask
 
   // ==========================================================================
+  // Operations taken back, as a reset takes back stores that never left a hart
+  // ==========================================================================
+  task automatic removed_ops();
+    nb_tb_graph    g;
+    nb_tb_graph_op lost;
+    nb_tb_graph_op reader;
+
+    g      = new();
+    lost   = g.store(0, X, 8, 5);
+    reader = g.load(0, X, 8, 5);
+    void'(g.store(0, Y, 8, 1));
+    void'(g.load(1, Y, 8, 1));
+    void'(g.load(1, X, 8, 0));
+    g.set_final(X, 8, 0);
+    g.set_final(Y, 8, 1);
+    expect_both(g, "lost store kept",                0, 0);
+    if (!g.remove(lost)) begin
+      errors++;
+      $error("remove did not find the store");
+    end
+    expect_both(g, "lost store, its reader kept",    0, 0);
+    void'(g.remove(reader));
+    expect_both(g, "lost store and its reader gone", 1, 1);
+    if (g.remove(lost)) begin
+      errors++;
+      $error("remove found a store taken back already");
+    end
+  endtask
+
+  // ==========================================================================
   // Random histories from an operational TSO machine
   // ==========================================================================
   // Every history it emits is legal in both modes. A second copy of each
@@ -620,6 +650,7 @@ module tb_graph;
     atomics();
     mixed_sizes();
     write_and_restore();
+    removed_ops();
     random_histories(4, 2, 60, 3, 0);
     random_histories(3, 3, 80, 4, 1);
     random_histories(1, 2, 1500, 16, 1);
