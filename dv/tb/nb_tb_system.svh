@@ -506,8 +506,8 @@ class nb_tb_system;
     longint unsigned total[`NB_NUM_CNT];
     longint unsigned value;
 
-    $display("stats: %0d invalidations between harts, %0d agent stores", coherence.invalidations,
-             coherence.agent_stores);
+    $display("stats: %0d invalidations between harts, %0d agent stores, %0d writes waiting for an unlock",
+             coherence.invalidations, coherence.agent_stores, coherence.permission_waits);
     for (int h = 0; h < HARTS; h++) begin
       $display("stats: hart %0d", h);
       harts[h].report();
