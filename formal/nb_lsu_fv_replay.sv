@@ -6,14 +6,16 @@
 // The load queue is modelled here at four entries, so pointer arithmetic is
 // plain modulo-eight arithmetic on three-bit pointers.
 module nb_lsu_fv_replay #(
-    parameter PROGRESS = 0,
-    parameter BOUND    = 12,
-    parameter EPOCH_W  = 1
+    parameter ADDR_CHECK = 0,
+    parameter EPOCH_W    = 1,
+    parameter SEQ_W      = 3,
+    parameter GRAN_IDX_W = 2
 ) (
     input logic clk,
 
     // configuration and L1D events
     input logic [`NB_FILTER_W-1:0] filter,
+    input logic                    achk_bit,
     input logic                    inv_valid,
     input logic                    inv_line_bit,
     input logic                    fill_valid,
@@ -21,7 +23,11 @@ module nb_lsu_fv_replay #(
 
     // ROB and store queue actions
     input logic [2:0] alloc_n,
+    input logic       alloc_fence,
     input logic       store_alloc,
+    input logic [7:0] store_addr,
+    input logic [1:0] store_size,
+    input logic [3:0] store_resolve,
     input logic [2:0] commit_n,
     input logic       flush_req,
     input logic [2:0] flush_at,
@@ -32,7 +38,6 @@ module nb_lsu_fv_replay #(
     input logic [                 3:0] exec_nocheck,
     input logic [                 3:0] exec_reord,
     input logic [                 3:0] exec_unres,
-    input logic [                 3:0] exec_split,
     input logic [                 3:0] exec_bucket0_bit,
     input logic [                 3:0] exec_bucket1_bit,
     input logic [                31:0] exec_pa_low,
@@ -74,7 +79,6 @@ module nb_lsu_fv_replay #(
     logic [    `NB_MSHR_W-1:0] resp_mshr;
     logic [4*`NB_BUCKET_W-1:0] exec_bucket0;
     logic [4*`NB_BUCKET_W-1:0] exec_bucket1;
-    logic [    4*`NB_PA_W-1:0] exec_pa;
     logic [      `NB_XLEN-1:0] val_rd_data;
 
     assign inv_line    = {{(`NB_LINE_W - 1) {1'b0}}, inv_line_bit};
@@ -86,7 +90,6 @@ module nb_lsu_fv_replay #(
         for (int i = 0; i < 4; i++) begin
             exec_bucket0[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket0_bit[i]};
             exec_bucket1[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket1_bit[i]};
-            exec_pa[i*`NB_PA_W+:`NB_PA_W]              = {{(`NB_PA_W - 8) {1'b0}}, exec_pa_low[i*8+:8]};
         end
     end
 
@@ -145,6 +148,23 @@ module nb_lsu_fv_replay #(
     logic [   PA_W-1:0] pa          [0:3];
     logic [        1:0] size        [0:3];
     logic [        3:0] sign;
+    logic [        3:0] fence;
+
+    // address check fields, and the dangerous stores found at the search
+    logic [     PTR_W-1:0] bound          [0:3];
+    logic [GRAN_IDX_W-1:0] gran0_idx      [0:3];
+    logic [GRAN_IDX_W-1:0] gran1_idx      [0:3];
+    logic [           3:0] gran1_en;
+    logic [           3:0] danger;
+    logic [           3:0] danger_left    [0:3];
+    logic [           3:0] danger_gran    [0:3];
+    logic [           3:0] danger_out;
+    logic [           3:0] danger_out_gran;
+    logic [           3:0] danger_out_seen;
+    logic [GRAN_IDX_W-1:0] danger_out_idx [0:3];
+    logic [           3:0] sq_resolved;
+    logic [           3:0] srch_go;
+    logic [           3:0] exec_hit;
 
     // shadow: events since execution and replay answers
     logic [        3:0] snoop_seen;
@@ -184,6 +204,19 @@ module nb_lsu_fv_replay #(
     logic [            4*BKT_W-1:0] win_bucket1;
     logic [          4*EPOCH_W-1:0] win_fill;
     logic [          4*EPOCH_W-1:0] win_rpl;
+    logic [           4*PTR_W-1:0] win_sq_pos;
+    logic [           4*PTR_W-1:0] win_bound;
+    logic [      4*GRAN_IDX_W-1:0] win_gran0;
+    logic [      4*GRAN_IDX_W-1:0] win_gran1;
+    logic [                   3:0] win_gran1_en;
+    logic                          achk_en;
+    logic                          seq_wrap;
+    logic                          wrap_now;
+    logic                          drain;
+    logic                          drn_fire;
+    logic                          drn_writes;
+    logic [        `NB_LINE_W-1:0] drn_line;
+    logic [    `NB_LINE_BYTES-1:0] drn_mask;
     logic [              IDX_W-1:0] rpl_idx;
     logic [              IDX_W-1:0] chk_idx;
     logic [                    2:0] ready_n;
@@ -217,17 +250,25 @@ module nb_lsu_fv_replay #(
             win_bucket1[k*BKT_W+:BKT_W]   = bucket1[e];
             win_fill[k*EPOCH_W+:EPOCH_W]  = fill_stamp[e];
             win_rpl[k*EPOCH_W+:EPOCH_W]   = rpl_stamp[e];
+            win_sq_pos[k*PTR_W+:PTR_W]    = sq_pos[e];
+            win_bound[k*PTR_W+:PTR_W]     = bound[e];
+            win_gran0[k*GRAN_IDX_W+:GRAN_IDX_W] = gran0_idx[e];
+            win_gran1[k*GRAN_IDX_W+:GRAN_IDX_W] = gran1_idx[e];
+            win_gran1_en[k]               = gran1_en[e];
         end
     end
 
     nb_lsu_replay #(
-        .LQ_DEPTH(LQ_DEPTH),
-        .SQ_DEPTH(SQ_DEPTH),
-        .EPOCH_W (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .SEQ_W     (SEQ_W),
+        .GRAN_IDX_W(GRAN_IDX_W)
     ) u_replay (
         .clk                (clk),
         .rst                (rst),
         .filter             (filter),
+        .achk_en            (achk_en),
         .s_ev_inv_valid     (inv_valid),
         .s_ev_inv_line      (inv_line),
         .s_ev_fill_valid    (fill_valid),
@@ -239,6 +280,12 @@ module nb_lsu_fv_replay #(
         .fill_wrap          (),
         .rpl_wrap           (),
         .any_wrap           (any_wrap),
+        .drain              (drain),
+        .drn_fire           (drn_fire),
+        .drn_writes         (drn_writes),
+        .drn_line           (drn_line),
+        .drn_mask           (drn_mask),
+        .seq_wrap           (seq_wrap),
         .lq_head_ptr        (head),
         .lq_tail_ptr        (tail),
         .sq_head_ptr        (sq_head),
@@ -261,6 +308,11 @@ module nb_lsu_fv_replay #(
         .win_bucket1        (win_bucket1),
         .win_fill           (win_fill),
         .win_rpl            (win_rpl),
+        .win_sq_pos         (win_sq_pos),
+        .win_bound          (win_bound),
+        .win_gran0          (win_gran0),
+        .win_gran1          (win_gran1),
+        .win_gran1_en       (win_gran1_en),
         .det_tag            (base_tag + TAG_W'(rpl_depth)),
         .det_pa             (pa[rpl_idx]),
         .det_pa_hi          (pa[rpl_idx][PA_W-1:OFF_W] + 1'b1),
@@ -311,14 +363,16 @@ module nb_lsu_fv_replay #(
         .cnt_squash_unres   (),
         .cnt_squash_epoch   (),
         .cnt_squash_both    (),
-        .cnt_squash_other   ()
+        .cnt_squash_other   (),
+        .cnt_replay_unres   (),
+        .cnt_replay_epoch   (),
+        .cnt_check_saved    ()
     );
 
-    // A filter write during a wait can make a load found at compare need a
-    // read it was not given, which costs one more pass through the stages.
-    logic [`NB_FILTER_W-1:0] filter_last;
-
-    always_ff @(posedge clk) filter_last <= filter;
+    // The check is off in the proof of the rule as the requirements word it,
+    // and free in every cycle in the proof of the checked rule.
+    assign achk_en  = ADDR_CHECK ? achk_bit : 1'b0;
+    assign wrap_now = any_wrap || seq_wrap;
 
     // ========================================================================
     // ROB and store queue rules
@@ -332,15 +386,15 @@ module nb_lsu_fv_replay #(
     logic             store_take;
     logic             drain_take;
 
-    assign flush_valid   = PROGRESS ? squash_last : flush_req;
+    assign flush_valid   = flush_req;
     assign squash_offset = PTR_W'(squash_pending_tag - base_tag);
     assign flush_tag     = base_tag + TAG_W'(flush_at);
     assign alloc_count   = flush_valid ? 3'd0 : alloc_n;
     assign commit_count  = commit_n;
-    assign store_take    = store_alloc && !flush_valid && (sq_used < 3'd4);
+    assign store_take    = store_alloc && !flush_valid && !alloc_fence && (sq_used < 3'd4);
 
     // the oldest load bounds the store queue head
-    assign drain_take    = store_drain && (sq_head != sq_tail) &&
+    assign drain_take    = store_drain && (sq_head != sq_tail) && sq_resolved[sq_head[IDX_W-1:0]] &&
                            !((used != 3'd0) && (sq_head == sq_pos[head[IDX_W-1:0]]));
 
     always_comb begin
@@ -350,17 +404,20 @@ module nb_lsu_fv_replay #(
         assume (commit_n <= checked);
         assume (!flush_valid || (flush_at <= used));
 
+        // a FENCE.TSO is allocated alone and takes an SQ entry of its own
+        assume (!alloc_fence || (flush_valid || ((alloc_n == 3'd1) && (sq_used < 3'd4))));
+
         // the flush that answers a squash is at the next younger tag or older
         assume (!(flush_valid && squash_pending) || (flush_at <= squash_offset + 3'd1));
 
         assume (!(flush_valid && (commit_n != 3'd0)) || (flush_at >= commit_n));
 
-        if (PROGRESS) begin
-            assume (rst || (filter == filter_last));
-            assume (!flush_valid || (flush_at == squash_offset + 3'd1));
-            assume (!hop_rd_valid);
-            assume (!hop_late_valid);
-            assume (resp_code == `NB_RESP_HIT);
+        // ops done at the head, FENCE.TSO among them, execute only there,
+        // and a load executes only when its search lets it
+        for (int i = 0; i < 4; i++) begin
+            assume (!(exec[i] && fence[i] && in_queue[i] && !done[i]) ||
+                    ((head_offset[i] == 2'd0) && exec_nocheck[i]));
+            assume (!(exec[i] && in_queue[i] && !done[i]) || srch_go[i]);
         end
     end
 
@@ -376,6 +433,243 @@ module nb_lsu_fv_replay #(
             end else if (flush_valid) begin
                 squash_pending <= 1'b0;
             end
+        end
+    end
+
+    // ========================================================================
+    // Store queue model
+    // ========================================================================
+    // A store's address is fixed at allocation and is seen by a search only
+    // once the store resolves. A FENCE.TSO entry is resolved and writes
+    // nothing.
+    logic [      3:0] sq_fence;
+    logic [      7:0] sq_addr     [0:3];
+    logic [      1:0] sq_size     [0:3];
+    logic [SEQ_W-1:0] sq_num      [0:3];
+    logic [      3:0] sq_numbered;
+    logic             drain_second;
+    logic [IDX_W-1:0] sq_head_idx;
+    logic [      8:0] head_first;
+    logic [      8:0] head_last;
+    logic             head_split;
+    logic [SEQ_W-1:0] seq;
+
+    function automatic logic [8:0] last_byte(input logic [7:0] addr, input logic [1:0] sz);
+        return {1'b0, addr} + ((9'd1 << sz) - 9'd1);
+    endfunction
+
+    function automatic logic overlaps(input logic [8:0] a_first, input logic [8:0] a_last,
+                                      input logic [8:0] b_first, input logic [8:0] b_last);
+        return (a_first <= b_last) && (b_first <= a_last);
+    endfunction
+
+    assign seq         = u_replay.u_store_window.seq_reg;
+    assign sq_head_idx = sq_head[IDX_W-1:0];
+    assign head_first  = {1'b0, sq_addr[sq_head_idx]};
+    assign head_last   = last_byte(sq_addr[sq_head_idx], sq_size[sq_head_idx]);
+    assign head_split  = !sq_fence[sq_head_idx] && (head_last[8:6] != head_first[8:6]);
+
+    // drain passes, two for a store that crosses a line
+    assign drn_fire    = drain_take;
+    assign drain       = drain_take && (!head_split || drain_second);
+    assign drn_writes  = !sq_fence[sq_head_idx];
+    assign drn_line    = {{(`NB_LINE_W - 3) {1'b0}}, drain_second ? head_last[8:6] : head_first[8:6]};
+
+    always_comb begin
+        for (int b = 0; b < `NB_LINE_BYTES; b++) begin
+            logic [8:0] byte_addr;
+            byte_addr   = {drn_line[2:0], 6'(b)};
+            drn_mask[b] = !sq_fence[sq_head_idx] && (byte_addr >= head_first) && (byte_addr <= head_last);
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            drain_second <= 1'b0;
+        end else if (drain) begin
+            drain_second <= 1'b0;
+        end else if (drain_take) begin
+            drain_second <= 1'b1;
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            sq_numbered <= '0;
+        end else begin
+            for (int q = 0; q < 4; q++) begin
+                logic [IDX_W-1:0] tail_offset;
+                tail_offset = IDX_W'(q - sq_tail[IDX_W-1:0]);
+                if ((store_take || (alloc_fence && (alloc_count != 3'd0))) && (tail_offset == 2'd0)) begin
+                    sq_fence[q]    <= !store_take;
+                    sq_resolved[q] <= !store_take;
+                    sq_addr[q]     <= store_addr;
+                    sq_size[q]     <= store_size;
+                    sq_numbered[q] <= 1'b0;
+                end else if (store_resolve[q] && ({1'b0, IDX_W'(q - sq_head_idx)} < sq_used)) begin
+                    sq_resolved[q] <= 1'b1;
+                end
+            end
+
+            // numbers of the older entries, as each search computes them
+            for (int i = 0; i < 4; i++) begin
+                if (exec_hit[i]) begin
+                    for (int k = 0; k < 4; k++) begin
+                        if (PTR_W'(k) < sq_pos[i] - sq_head) begin
+                            sq_numbered[IDX_W'(sq_head_idx + k)] <= 1'b1;
+                            sq_num[IDX_W'(sq_head_idx + k)]      <= seq + SEQ_W'(k);
+                        end
+                    end
+                end
+            end
+            if (drain) sq_numbered[sq_head_idx] <= 1'b0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Search of each load against the older entries
+    // ------------------------------------------------------------------------
+    // A half forwards from the youngest older resolved store that overlaps
+    // it, which must cover the half and lie in one line, or else the load
+    // waits. An unresolved store that overlaps a half and is younger than
+    // that half's forwarding store is dangerous to the load.
+    logic [           3:0] srch_unres;
+    logic [           3:0] srch_split;
+    logic [           3:0] srch_gran1_en;
+    logic [     PTR_W-1:0] srch_bound  [0:3];
+    logic [           3:0] srch_danger [0:3];
+    logic [           3:0] srch_dgran  [0:3];
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic [      7:0] first;
+            logic [      8:0] last;
+            logic [      8:0] part0_last;
+            logic [      8:0] part1_first;
+            logic [      8:0] lo_last;
+            logic [PTR_W-1:0] depth;
+            logic             have_unres;
+            logic [PTR_W-1:0] unres_k;
+            logic             have_fwd_lo;
+            logic             have_fwd_hi;
+            logic [PTR_W-1:0] fwd_lo;
+            logic [PTR_W-1:0] fwd_hi;
+            logic             cover_lo;
+            logic             cover_hi;
+            logic [PTR_W-1:0] bound_lo;
+            logic [PTR_W-1:0] bound_hi;
+
+            first            = exec_pa_low[i*8+:8];
+            last             = last_byte(first, size[i]);
+            srch_gran1_en[i] = (last[8:3] != {1'b0, first[7:3]});
+            srch_split[i]    = (last[8:6] != {1'b0, first[7:6]});
+            part0_last       = srch_gran1_en[i] ? {1'b0, first[7:3], 3'b111} : last;
+            part1_first      = {last[8:3], 3'b000};
+            lo_last          = srch_split[i] ? part0_last : last;
+            depth            = sq_pos[i] - sq_head;
+
+            have_unres  = 1'b0;
+            unres_k     = '0;
+            have_fwd_lo = 1'b0;
+            have_fwd_hi = 1'b0;
+            fwd_lo      = '0;
+            fwd_hi      = '0;
+            cover_lo    = 1'b0;
+            cover_hi    = 1'b0;
+            for (int k = 0; k < 4; k++) begin
+                logic [IDX_W-1:0] q;
+                logic [      8:0] s_first;
+                logic [      8:0] s_last;
+                logic             s_split;
+                logic             ov_lo;
+                logic             ov_hi;
+                q       = IDX_W'(sq_head_idx + k);
+                s_first = {1'b0, sq_addr[q]};
+                s_last  = last_byte(sq_addr[q], sq_size[q]);
+                s_split = (s_last[8:6] != s_first[8:6]);
+                ov_lo   = overlaps(s_first, s_last, {1'b0, first}, lo_last);
+                ov_hi   = srch_split[i] && overlaps(s_first, s_last, part1_first, last);
+                if ((PTR_W'(k) < depth) && !sq_fence[q]) begin
+                    if (!sq_resolved[q] && !have_unres) begin
+                        have_unres = 1'b1;
+                        unres_k    = PTR_W'(k);
+                    end
+                    if (sq_resolved[q] && ov_lo) begin
+                        have_fwd_lo = 1'b1;
+                        fwd_lo      = PTR_W'(k);
+                        cover_lo    = !s_split && (s_first <= {1'b0, first}) && (s_last >= lo_last);
+                    end
+                    if (sq_resolved[q] && ov_hi) begin
+                        have_fwd_hi = 1'b1;
+                        fwd_hi      = PTR_W'(k);
+                        cover_hi    = !s_split && (s_first <= part1_first) && (s_last >= last);
+                    end
+                end
+            end
+
+            srch_danger[i] = '0;
+            srch_dgran[i]  = '0;
+            for (int k = 0; k < 4; k++) begin
+                logic [IDX_W-1:0] q;
+                logic [      8:0] s_first;
+                logic [      8:0] s_last;
+                logic             ov_part0;
+                logic             ov_lo;
+                logic             ov_hi;
+                logic             danger_lo;
+                logic             danger_hi;
+                q         = IDX_W'(sq_head_idx + k);
+                s_first   = {1'b0, sq_addr[q]};
+                s_last    = last_byte(sq_addr[q], sq_size[q]);
+                ov_part0  = overlaps(s_first, s_last, {1'b0, first}, part0_last);
+                ov_lo     = overlaps(s_first, s_last, {1'b0, first}, lo_last);
+                ov_hi     = srch_split[i] && overlaps(s_first, s_last, part1_first, last);
+                danger_lo = ov_lo && (!have_fwd_lo || (PTR_W'(k) > fwd_lo));
+                danger_hi = ov_hi && (!have_fwd_hi || (PTR_W'(k) > fwd_hi));
+                if ((PTR_W'(k) < depth) && !sq_fence[q] && !sq_resolved[q] && (danger_lo || danger_hi)) begin
+                    srch_danger[i][q] = 1'b1;
+                    srch_dgran[i][q]  = !(danger_lo && ov_part0);
+                end
+            end
+
+            // bound: the later of the store after the forwarding store and
+            // the oldest unresolved store, the older of the two halves
+            bound_lo      = (have_fwd_lo && (fwd_lo + 3'd1 > unres_k)) ? depth - fwd_lo - 3'd1 : depth - unres_k;
+            bound_hi      = (have_fwd_hi && (fwd_hi + 3'd1 > unres_k)) ? depth - fwd_hi - 3'd1 : depth - unres_k;
+            srch_unres[i] = have_unres;
+            srch_bound[i] = !have_unres ? '0 :
+                            (srch_split[i] && (bound_hi > bound_lo)) ? bound_hi : bound_lo;
+            srch_go[i]    = (!have_fwd_lo || cover_lo) && (!srch_split[i] || !have_fwd_hi || cover_hi);
+        end
+    end
+
+    // granule indexes of each entry, from its address and size
+    for (genvar g = 0; g < 4; g++) begin : g_hash
+        logic [8:0] entry_last;
+
+        assign entry_last  = last_byte(pa[g][7:0], size[g]);
+        assign gran1_en[g] = (entry_last[8:3] != {1'b0, pa[g][7:3]});
+
+        nb_lsu_gran_hash #(
+            .IDX_W(GRAN_IDX_W)
+        ) u_hash0 (
+            .gran(`NB_GRAN_W'(pa[g][7:3])),
+            .idx (gran0_idx[g])
+        );
+
+        nb_lsu_gran_hash #(
+            .IDX_W(GRAN_IDX_W)
+        ) u_hash1 (
+            .gran(`NB_GRAN_W'(entry_last[8:3])),
+            .idx (gran1_idx[g])
+        );
+    end
+
+    // A dangerous store that leaves the SQ hands its granule to the load
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            danger_out[i]      = drain && danger_left[i][sq_head_idx];
+            danger_out_gran[i] = danger_gran[i][sq_head_idx];
         end
     end
 
@@ -437,7 +731,6 @@ module nb_lsu_fv_replay #(
     logic [      3:0] removed;
     logic [      3:0] alloc_hit;
     logic [      3:0] commit_hit;
-    logic [      3:0] exec_hit;
     logic             resp_credit;
     logic [      3:0] taken_older;
 
@@ -467,21 +760,23 @@ module nb_lsu_fv_replay #(
             base_tag <= '0;
             gen      <= '0;
             done     <= '0;
+            fence    <= '0;
         end else begin
             head     <= head + commit_count;
             base_tag <= base_tag + TAG_W'(commit_count);
             tail     <= flush_valid ? head + flush_at : tail + alloc_count;
-            sq_head  <= sq_head + PTR_W'(drain_take);
+            sq_head  <= sq_head + PTR_W'(drain);
             if (flush_valid && (flush_at < used)) begin
                 sq_tail <= sq_pos[(head[IDX_W-1:0] + flush_at[IDX_W-1:0]) % 4];
             end else begin
-                sq_tail <= sq_tail + PTR_W'(store_take);
+                sq_tail <= sq_tail + PTR_W'(store_take) + PTR_W'(alloc_fence && (alloc_count != 3'd0));
             end
 
             for (int i = 0; i < 4; i++) begin
                 if (alloc_hit[i]) begin
                     gen[i]    <= ~gen[i];
                     done[i]   <= 1'b0;
+                    fence[i]  <= alloc_fence;
                     sq_pos[i] <= sq_tail + PTR_W'(store_take);
                     size[i]   <= alloc_size[i*2+:2];
                     sign[i]   <= alloc_signed[i];
@@ -499,24 +794,34 @@ module nb_lsu_fv_replay #(
             if (exec_hit[i]) begin
                 nocheck[i]    <= exec_nocheck[i];
                 reord[i]      <= exec_reord[i];
-                unres[i]      <= exec_unres[i];
-                split[i]      <= exec_split[i];
+                unres[i]      <= ADDR_CHECK ? srch_unres[i] : exec_unres[i];
+                split[i]      <= srch_split[i];
+                bound[i]      <= srch_bound[i];
+                danger[i]     <= |srch_danger[i];
+                danger_left[i] <= srch_danger[i];
+                danger_gran[i] <= srch_dgran[i];
+                danger_out_seen[i] <= 1'b0;
                 bucket0[i]    <= b0;
                 bucket1[i]    <= b1;
-                pa[i]         <= exec_pa[i*PA_W+:PA_W];
+                pa[i]         <= PA_W'(exec_pa_low[i*8+:8]);
                 snoop0[i]     <= snoop_epochs[b0*EPOCH_W+:EPOCH_W];
                 snoop1[i]     <= snoop_epochs[b1*EPOCH_W+:EPOCH_W];
                 fill_stamp[i] <= fill_epoch;
                 rpl_stamp[i]  <= rpl_epoch;
-                wrapped[i]    <= any_wrap;
+                wrapped[i]    <= wrap_now;
                 snoop_seen[i] <= inv_valid && ((inv_bucket == b0) ||
-                                               (exec_split[i] && (inv_bucket == b1)));
+                                               (srch_split[i] && (inv_bucket == b1)));
                 fill_seen[i]  <= fill_valid;
                 rpl_seen[i]   <= taken_older[i];
                 got_lo[i]     <= 1'b0;
                 got_hi[i]     <= 1'b0;
             end else begin
-                wrapped[i]    <= wrapped[i] || (done[i] && any_wrap);
+                wrapped[i]    <= wrapped[i] || (done[i] && wrap_now);
+                if (danger_out[i]) begin
+                    danger_left[i][sq_head_idx] <= 1'b0;
+                    danger_out_seen[i]          <= 1'b1;
+                    danger_out_idx[i]           <= danger_out_gran[i] ? gran1_idx[i] : gran0_idx[i];
+                end
                 snoop_seen[i] <= snoop_seen[i] ||
                                  (inv_valid && ((inv_bucket == bucket0[i]) ||
                                                 (split[i] && (inv_bucket == bucket1[i]))));
@@ -539,6 +844,7 @@ module nb_lsu_fv_replay #(
     logic [2:0] pass_count;
     logic [3:0] passing;
     logic [3:0] need;
+    logic [3:0] need_rule;
     logic [3:0] replayed;
 
     assign pass_count = u_replay.pass_count;
@@ -552,7 +858,9 @@ module nb_lsu_fv_replay #(
                           !removed[i];
             changed     = (filter == `NB_FILTER_NUS_NRS) ? snoop_seen[i] :
                           (filter == `NB_FILTER_NUS_NRM) ? fill_seen[i] : 1'b1;
-            need[i]     = !nocheck[i] && (reord[i] || rpl_seen[i]) && (unres[i] || changed);
+            need_rule[i] = !nocheck[i] && (reord[i] || rpl_seen[i]) && (unres[i] || changed);
+            need[i]      = ADDR_CHECK ? (!nocheck[i] && (danger[i] || ((reord[i] || rpl_seen[i]) && changed))) :
+                                        need_rule[i];
             replayed[i] = got_lo[i] && (!split[i] || got_hi[i]);
         end
     end
@@ -589,48 +897,403 @@ module nb_lsu_fv_replay #(
                     ((rp_req_addr == pa[req_idx]) ||
                      (split[req_idx] && (rp_req_addr == {pa[req_idx][PA_W-1:OFF_W] + 1'b1, 6'b000000})));
 
-    generate
-        if (!PROGRESS) begin : g_safety
-            always_comb begin
-                if (!rst) begin
-                    for (int i = 0; i < 4; i++) begin
-                        assert (!(passing[i] && need[i]) || replayed[i]);
-                    end
-                    assert (!own_req || req_ok);
-                end
+    always_comb begin
+        if (!rst) begin
+            for (int i = 0; i < 4; i++) begin
+                assert (!(passing[i] && need[i]) || replayed[i]);
             end
+            assert (!own_req || req_ok);
         end
-    endgenerate
+    end
 
     // ========================================================================
-    // Property: the entry at chk_ptr passes within BOUND cycles
+    // Invariants that close the induction
     // ========================================================================
-    logic [PTR_W-1:0] chk_last;
-    logic [      4:0] wait_count;
-    logic             head_ready;
+    // Load record fields as the replay stages carry them
+    localparam F_BUCKET1 = 2 * `NB_SSIT_IDX_W;
+    localparam F_BUCKET0 = F_BUCKET1 + BKT_W;
+    localparam F_UNRES   = F_BUCKET0 + BKT_W;
+    localparam F_REORD   = F_UNRES + 1;
+    localparam F_NOCHECK = F_REORD + 1;
+    localparam F_SPLIT   = F_NOCHECK + 1;
+    localparam F_TAG     = F_SPLIT + 5 + `NB_SIZE_W;
+    localparam INFO_W    = F_TAG + TAG_W + 1;
 
-    assign head_ready = (chk_room != 3'd0) && done[chk_idx] && (sq_head == sq_pos[chk_idx]);
+    localparam C_SNOOP = 0;
+    localparam C_FILL  = 1;
+    localparam C_OLDER = 2;
+
+    logic [IDX_W-1:0] head_idx;
+    logic [PTR_W-1:0] chk_off;
+    logic [PTR_W-1:0] rd_off;
+    logic [PTR_W-1:0] chk_reg_off;
+    logic [PTR_W-1:0] rd_reg_off;
+
+    assign head_idx    = head[IDX_W-1:0];
+    assign chk_off     = chk_ptr - head;
+    assign rd_off      = rpl_ptr - head;
+    assign chk_reg_off = u_replay.chk_reg - head;
+    assign rd_reg_off  = u_replay.rd_reg - head;
+
+    // Stages from the compare stage (0) back to the request stage (3)
+    logic [            3:0] st_valid;
+    logic [            3:0] st_last;
+    logic [            3:0] st_read;
+    logic [     INFO_W-1:0] st_info [0:3];
+    logic [            2:0] st_chg  [0:3];
+    logic [      TAG_W-1:0] st_pos  [0:3];
+    logic [      IDX_W-1:0] st_idx  [0:3];
+    logic                   busy;
+
+    always_comb begin
+        st_valid   = {u_replay.rq_valid_reg, u_replay.s1_valid_reg, u_replay.s2_valid_reg,
+                      u_replay.s3_valid_reg};
+        st_last    = {u_replay.rq_last_reg, u_replay.s1_last_reg, u_replay.s2_last_reg, 1'b1};
+        st_read    = {u_replay.rq_read_reg, u_replay.s1_read_reg, u_replay.s2_read_reg,
+                      u_replay.s3_read_reg};
+        st_info[0] = u_replay.s3_info_reg;
+        st_info[1] = u_replay.s2_info_reg;
+        st_info[2] = u_replay.s1_info_reg;
+        st_info[3] = u_replay.rq_info_reg;
+        st_chg[0]  = u_replay.s3_chg_reg;
+        st_chg[1]  = u_replay.s2_chg_reg;
+        st_chg[2]  = u_replay.s1_chg_reg;
+        st_chg[3]  = u_replay.rq_chg_reg;
+        for (int x = 0; x < 4; x++) begin
+            st_pos[x] = st_info[x][F_TAG+:TAG_W] - base_tag;
+            st_idx[x] = IDX_W'(head_idx + st_pos[x][IDX_W-1:0]);
+        end
+        busy = |st_valid;
+    end
+
+    // Owner of the first-line result kept for a split compare
+    logic [TAG_W-1:0] lo_tag;
 
     always_ff @(posedge clk) begin
-        if (rst) begin
-            chk_last   <= '0;
-            wait_count <= '0;
-        end else begin
-            chk_last <= chk_ptr;
-            if (!head_ready || (chk_ptr != chk_last)) begin
-                wait_count <= head_ready ? 5'd1 : 5'd0;
-            end else if (wait_count != 5'd31) begin
-                wait_count <= wait_count + 5'd1;
+        if (u_replay.s2_valid_reg && !u_replay.s2_last_reg) lo_tag <= u_replay.s2_info_reg[F_TAG+:TAG_W];
+    end
+
+    // ------------------------------------------------------------------------
+    // Queue and entries
+    // ------------------------------------------------------------------------
+    logic queue_ok;
+    logic entries_ok;
+    logic stamps_ok;
+    logic seen_ok;
+
+    always_comb begin
+        queue_ok   = (used <= 3'd4) && (sq_used <= 3'd4) &&
+                     (chk_reg_off <= 3'd4) && (rd_reg_off <= 3'd4) && (chk_reg_off <= rd_reg_off) &&
+                     (chk_off <= rd_off) && (rd_off <= used);
+        entries_ok = 1'b1;
+        stamps_ok  = 1'b1;
+        seen_ok    = 1'b1;
+        for (int i = 0; i < 4; i++) begin
+            logic [IDX_W-1:0] next;
+            logic [PTR_W-1:0] pos_depth;
+            logic [PTR_W-1:0] next_depth;
+            logic             snoop_moved;
+            logic             doomed;
+            next       = IDX_W'(i + 1);
+            pos_depth  = sq_pos[i] - sq_head;
+            next_depth = sq_pos[next] - sq_head;
+            if (in_queue[i]) begin
+                // store positions lie in the SQ and rise in program order
+                if (pos_depth > sq_used) queue_ok = 1'b0;
+                if (fence[i] && (pos_depth == sq_used)) queue_ok = 1'b0;
+                if (({1'b0, head_offset[i]} + 3'd1 < used) &&
+                    (next_depth < pos_depth + PTR_W'(fence[i]))) queue_ok = 1'b0;
+
+                // every entry behind the read pointer has executed
+                if (({1'b0, head_offset[i]} < rd_off) && !done[i]) entries_ok = 1'b0;
+                if (fence[i] && done[i] && !nocheck[i]) entries_ok = 1'b0;
+            end
+
+            // stamps run behind their counters unless a wrap was recorded
+            if (in_queue[i] && done[i] && !wrapped[i]) begin
+                if (snoop0[i] > snoop_epochs[bucket0[i]*EPOCH_W+:EPOCH_W]) stamps_ok = 1'b0;
+                if (snoop1[i] > snoop_epochs[bucket1[i]*EPOCH_W+:EPOCH_W]) stamps_ok = 1'b0;
+                if (fill_stamp[i] > fill_epoch) stamps_ok = 1'b0;
+                if (rpl_stamp[i] > rpl_epoch) stamps_ok = 1'b0;
+            end
+
+            // an event seen since execution has moved the load's stamp,
+            // except a squash pass for the loads that its flush will remove
+            snoop_moved = (snoop0[i] != snoop_epochs[bucket0[i]*EPOCH_W+:EPOCH_W]) ||
+                          (split[i] && (snoop1[i] != snoop_epochs[bucket1[i]*EPOCH_W+:EPOCH_W]));
+            doomed      = u_replay.wait_flush_reg && ({1'b0, head_offset[i]} >= chk_off);
+            if (in_queue[i] && done[i] && !wrapped[i]) begin
+                if (snoop_seen[i] && !snoop_moved) seen_ok = 1'b0;
+                if (fill_seen[i] && (fill_stamp[i] == fill_epoch)) seen_ok = 1'b0;
+                if (rpl_seen[i] && !doomed && (rpl_stamp[i] == rpl_epoch)) seen_ok = 1'b0;
             end
         end
     end
 
-    generate
-        if (PROGRESS) begin : g_progress
-            always_comb begin
-                if (!rst) assert (wait_count <= BOUND);
+    // ------------------------------------------------------------------------
+    // Loads in flight
+    // ------------------------------------------------------------------------
+    // The loads from chk_ptr up to rpl_ptr are in flight in age order, one
+    // per stage. A first line carries the position of the next load to
+    // finish, which is the load at rpl_ptr while it waits in the request
+    // stage. A flush may leave a first line there with lo_sent clear, and
+    // that line is then sent again.
+    logic             flight_ok;
+    logic             fields_ok;
+    logic             port_ok;
+    logic             lines_ok;
+    logic [PTR_W-1:0] expect_pos;
+
+    always_comb begin
+        flight_ok  = 1'b1;
+        fields_ok  = 1'b1;
+        port_ok    = 1'b1;
+        lines_ok   = 1'b1;
+        expect_pos = chk_off;
+        for (int x = 0; x < 4; x++) begin
+            logic [IDX_W-1:0] e;
+            logic             first_ahead;
+            e = st_idx[x];
+            if (st_valid[x]) begin
+                if (st_pos[x] != TAG_W'(expect_pos)) flight_ok = 1'b0;
+                if (st_last[x]) expect_pos = expect_pos + 3'd1;
+                if (!st_last[x] && !(st_read[x] && split[e])) flight_ok = 1'b0;
+                if (!(st_pos[x] < TAG_W'(used)) || !done[e]) flight_ok = 1'b0;
+
+                // fields as the entry holds them, and events seen since
+                if (st_info[x][F_NOCHECK] != nocheck[e]) fields_ok = 1'b0;
+                if (st_info[x][F_REORD] != reord[e]) fields_ok = 1'b0;
+                if (ADDR_CHECK ? (danger[e] && !nocheck[e] && !st_info[x][F_UNRES]) :
+                                 (st_info[x][F_UNRES] != unres[e])) fields_ok = 1'b0;
+                if (st_info[x][F_SPLIT] != split[e]) fields_ok = 1'b0;
+                if (st_info[x][F_BUCKET0+:BKT_W] != bucket0[e]) fields_ok = 1'b0;
+                if (st_info[x][F_BUCKET1+:BKT_W] != bucket1[e]) fields_ok = 1'b0;
+                if (snoop_seen[e] && !st_chg[x][C_SNOOP]) fields_ok = 1'b0;
+                if (fill_seen[e] && !st_chg[x][C_FILL]) fields_ok = 1'b0;
+                if (rpl_seen[e] && !st_chg[x][C_OLDER] && !reord[e]) fields_ok = 1'b0;
+
+                // a read names a checked load whose older stores have left
+                if (st_read[x] && (nocheck[e] || (sq_head != sq_pos[e]))) port_ok = 1'b0;
+            end
+
+            // the second line of a split read follows its first line, or
+            // the first-line result belongs to it and its hit was credited
+            if (st_valid[x] && st_last[x] && st_read[x] && split[e]) begin
+                first_ahead = 1'b0;
+                for (int y = 1; y < x; y++) begin
+                    if (st_valid[y] && !st_last[y] && (st_pos[y] == st_pos[x])) first_ahead = 1'b1;
+                end
+                if (!first_ahead && ((lo_tag != st_info[x][F_TAG+:TAG_W]) ||
+                                     (u_replay.lo_hit_reg && !got_lo[e]))) lines_ok = 1'b0;
             end
         end
-    endgenerate
+        if (expect_pos != rd_off) flight_ok = 1'b0;
+        if (!ADDR_CHECK && u_replay.lo_sent_reg && !(u_replay.rq_valid_reg && !u_replay.rq_last_reg))
+            lines_ok = 1'b0;
+
+        // request stage: index and address of its line
+        if (u_replay.rq_valid_reg) begin
+            if (u_replay.rq_idx_reg != st_idx[3]) port_ok = 1'b0;
+            if (u_replay.rq_read_reg &&
+                (u_replay.rq_addr_reg != ((u_replay.rq_last_reg && split[st_idx[3]]) ?
+                                          {pa[st_idx[3]][PA_W-1:OFF_W] + 1'b1, 6'b000000} :
+                                          pa[st_idx[3]]))) port_ok = 1'b0;
+        end
+
+        // reads in flight on the port, and their answers
+        if (u_replay.s1_valid_reg && u_replay.s1_read_reg &&
+            !(req1_valid && req1_own && (req1_idx == st_idx[2]) && (req1_gen == gen[st_idx[2]]) &&
+              (req1_half == (u_replay.s1_last_reg && split[st_idx[2]])))) port_ok = 1'b0;
+        if (u_replay.s2_valid_reg && u_replay.s2_read_reg &&
+            !(req2_valid && req2_own && !req2_void && (req2_idx == st_idx[1]) &&
+              (req2_gen == gen[st_idx[1]]) &&
+              (req2_half == (u_replay.s2_last_reg && split[st_idx[1]])))) port_ok = 1'b0;
+        if (u_replay.s3_valid_reg && u_replay.s3_read_reg && u_replay.s3_hit_reg &&
+            !(split[st_idx[0]] ? got_hi[st_idx[0]] : got_lo[st_idx[0]])) port_ok = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // Fill wait, mismatch and squash
+    // ------------------------------------------------------------------------
+    logic [IDX_W-1:0] chk_idx_now;
+    logic             parked;
+
+    assign chk_idx_now = IDX_W'(head_idx + chk_off[IDX_W-1:0]);
+    assign parked      = !busy && (rd_off == chk_off);
+
+    always_comb begin
+        if (!rst) begin
+            assert (queue_ok);
+            assert (entries_ok);
+            assert (stamps_ok);
+            assert (seen_ok);
+            assert (flight_ok);
+            assert (fields_ok);
+            assert (port_ok);
+            assert (lines_ok);
+
+            // a load waiting for its fill sits at chk_ptr with nothing in flight
+            assert ((u_replay.hold_reg == 2'b00) ||
+                    (parked && !u_replay.late_valid_reg && !u_replay.wait_flush_reg && (chk_off < used) &&
+                     done[chk_idx_now] &&
+                     (u_replay.hold_tag_reg == base_tag + TAG_W'(chk_off))));
+
+            // a mismatched load sits at chk_ptr with both its lines answered
+            assert (!u_replay.late_valid_reg ||
+                    (parked && !u_replay.wait_flush_reg && (chk_off < used) && done[chk_idx_now] &&
+                     (u_replay.late_tag_reg == base_tag + TAG_W'(chk_off)) &&
+                     got_lo[chk_idx_now] && (!split[chk_idx_now] || got_hi[chk_idx_now])));
+
+            // after the squash only its flush or an empty queue moves on
+            assert (!u_replay.wait_flush_reg ||
+                    (parked && squash_pending && (squash_offset + 3'd1 == chk_off)));
+        end
+    end
+
+    // ========================================================================
+    // Store numbering and the address check
+    // ========================================================================
+    // Every entry leaves the SQ with the number its searches computed
+    always_comb begin
+        if (!rst && ADDR_CHECK) begin
+            assert (!(drain && sq_numbered[sq_head_idx]) || (seq == sq_num[sq_head_idx]));
+        end
+    end
+
+    localparam GRAN_ENTRIES = 1 << GRAN_IDX_W;
+
+    logic [      3:0] cap_valid;
+    logic [PTR_W-1:0] cap_ptr;
+    logic [      3:0] look_valid;
+    logic [      3:0] look_hit;
+    logic [PTR_W-1:0] look_ptr;
+    logic             numbers_ok;
+    logic             danger_ok;
+    logic             table_ok;
+    logic [GRAN_IDX_W-1:0] head_gran_idx;
+
+    nb_lsu_gran_hash #(
+        .IDX_W(GRAN_IDX_W)
+    ) u_hash_head (
+        .gran(`NB_GRAN_W'(head_first[8:3])),
+        .idx (head_gran_idx)
+    );
+    logic             capture_ok;
+    logic             look_ok;
+
+    assign cap_valid  = u_replay.u_store_window.cap_valid_reg;
+    assign cap_ptr    = u_replay.u_store_window.cap_ptr_reg;
+    assign look_valid = u_replay.u_store_window.look_valid_reg;
+    assign look_hit   = u_replay.u_store_window.look_hit_reg;
+    assign look_ptr   = u_replay.u_store_window.look_ptr_reg;
+
+    always_comb begin
+        numbers_ok = 1'b1;
+        danger_ok  = 1'b1;
+        table_ok   = 1'b1;
+        capture_ok = 1'b1;
+        look_ok    = 1'b1;
+
+        // numbers follow the positions in the SQ
+        for (int q = 0; q < 4; q++) begin
+            logic [PTR_W-1:0] offset;
+            offset = PTR_W'(IDX_W'(q - sq_head_idx));
+            if (sq_numbered[q] && (offset < sq_used) && (sq_num[q] != seq + SEQ_W'(offset))) numbers_ok = 1'b0;
+        end
+        if (drain_second && !(head_split && (sq_used != 3'd0) && sq_resolved[sq_head_idx] &&
+                              ((used == 3'd0) || (sq_pos[head[IDX_W-1:0]] != sq_head)))) numbers_ok = 1'b0;
+
+        if (u_replay.u_store_window.seq_last_reg != seq - SEQ_W'(1)) numbers_ok = 1'b0;
+
+        // the table holds the numbers of stores that left since the last wrap
+        for (int g = 0; g < GRAN_ENTRIES; g++) begin
+            if (u_replay.u_store_window.tbl_valid_reg[g] &&
+                !((u_replay.u_store_window.tbl_num_reg[g] < seq) ||
+                  (drain_second && (u_replay.u_store_window.tbl_num_reg[g] == seq)))) table_ok = 1'b0;
+        end
+
+        // the first pass of a split store has written its granule
+        if (drain_second && !(u_replay.u_store_window.tbl_valid_reg[head_gran_idx] &&
+                              (u_replay.u_store_window.tbl_num_reg[head_gran_idx] == seq))) table_ok = 1'b0;
+        for (int q = 0; q < 4; q++) begin
+            if (sq_fence[q] && !sq_resolved[q] && (PTR_W'(IDX_W'(q - sq_head_idx)) < sq_used)) numbers_ok = 1'b0;
+        end
+
+        for (int i = 0; i < 4; i++) begin
+            logic [     PTR_W-1:0] depth;
+            logic [SEQ_W-1:0]      number;
+            logic [SEQ_W-1:0]      distance;
+            logic [GRAN_IDX_W-1:0] idx;
+            depth    = sq_pos[i] - sq_head;
+            number   = seq + SEQ_W'(depth);
+            idx      = danger_out_idx[i];
+            distance = number - u_replay.u_store_window.tbl_num_reg[idx];
+            if (in_queue[i] && done[i]) begin
+                // dangerous stores still in the SQ lie between its head and the load
+                for (int q = 0; q < 4; q++) begin
+                    logic [PTR_W-1:0] offset;
+                    logic [      8:0] first;
+                    logic [      8:0] last;
+                    logic [      8:0] gran_first;
+                    offset     = PTR_W'(IDX_W'(q - sq_head_idx));
+                    first      = {1'b0, pa[i][7:0]};
+                    last       = last_byte(pa[i][7:0], size[i]);
+                    gran_first = danger_gran[i][q] ? {last[8:3], 3'b000} : {first[8:3], 3'b000};
+                    if (danger_left[i][q] &&
+                        ((offset >= depth) || (depth - offset > bound[i]) || sq_fence[q] ||
+                         !overlaps({1'b0, sq_addr[q]}, last_byte(sq_addr[q], sq_size[q]),
+                                   gran_first, gran_first + 9'd7) ||
+                         (danger_gran[i][q] && !gran1_en[i]))) danger_ok = 1'b0;
+                end
+                if (danger[i] && !unres[i]) danger_ok = 1'b0;
+                if (split[i] != (last_byte(pa[i][7:0], size[i]) >> 6 != {2'b00, pa[i][7:6]})) danger_ok = 1'b0;
+                if (pa[i][PA_W-1:8] != '0) danger_ok = 1'b0;
+                if (danger[i] && !danger_out_seen[i] && (danger_left[i] == 4'b0000)) danger_ok = 1'b0;
+                if ((danger_out_seen[i] || (danger_left[i] != 4'b0000)) && !danger[i]) danger_ok = 1'b0;
+                if (danger_out_seen[i] && (idx != gran0_idx[i]) && !(gran1_en[i] && (idx == gran1_idx[i])))
+                    danger_ok = 1'b0;
+
+                // the granule of a dangerous store that left holds a number
+                // inside the load's bound until a wrap marks the load
+                if (danger_out_seen[i] && (depth >= bound[i])) danger_ok = 1'b0;
+                if (danger_out_seen[i] && !wrapped[i] &&
+                    !(u_replay.u_store_window.tbl_valid_reg[idx] && (distance != '0) &&
+                      (SEQ_W'(distance) <= SEQ_W'(bound[i])) && (distance <= SEQ_W'(4)))) table_ok = 1'b0;
+            end
+        end
+
+        // captured and looked-up window entries are still those loads
+        for (int x = 0; x < 4; x++) begin
+            logic [IDX_W-1:0] e;
+            e = IDX_W'(cap_ptr + x);
+            if (cap_valid[x] && in_queue[e] && done[e] &&
+                ((u_replay.u_store_window.cap_sq_pos_reg[x*PTR_W+:PTR_W] != sq_pos[e]) ||
+                 (u_replay.u_store_window.cap_bound_reg[x*PTR_W+:PTR_W] != bound[e]) ||
+                 (u_replay.u_store_window.cap_gran0_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran0_idx[e]) ||
+                 (u_replay.u_store_window.cap_gran1_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran1_idx[e]) ||
+                 (u_replay.u_store_window.cap_gran1_en_reg[x] != gran1_en[e]))) capture_ok = 1'b0;
+            e = IDX_W'(look_ptr + x);
+            if (look_valid[x] && in_queue[e] && done[e]) begin
+                if (sq_head != sq_pos[e]) look_ok = 1'b0;
+                if (danger_out_seen[e] && !wrapped[e] && !look_hit[x]) look_ok = 1'b0;
+            end
+        end
+
+        // A first line sent alone waits in the request stage with its load
+        // captured, or has just left it with the load looked up, so a write
+        // of the check bit cannot hold back its second line.
+        if (u_replay.lo_sent_reg &&
+            !((u_replay.rq_valid_reg && !u_replay.rq_last_reg && cap_valid[0] && (cap_ptr == rpl_ptr)) ||
+              (!u_replay.rq_valid_reg && u_replay.s1_valid_reg && !u_replay.s1_last_reg && look_valid[0] &&
+               (look_ptr == rpl_ptr)))) look_ok = 1'b0;
+
+        if (!rst && ADDR_CHECK) begin
+            assert (numbers_ok);
+            assert (danger_ok);
+            assert (table_ok);
+            assert (capture_ok);
+            assert (look_ok);
+        end
+    end
 
 endmodule
