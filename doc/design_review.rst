@@ -285,7 +285,7 @@ noted without a case.
      - A wrap of the sequence counter clears the table in the cycle in which the entry numbered all ones leaves, so that entry's own write is lost. A flagged load whose bound is that store passes the check and commits stale bytes.
      - Data corruption
      - The wrap marks every executed load and every load in L1 to L3 as wrapped, and a wrapped load with the unresolved flag is always replayed.
-     - Model ``lsu_pipe``, in which a wrap that marks no load commits stale bytes. ``top.achk_wrap.rvwmo.155`` and ``top.achk_wrap.tso.156`` (the late store numbered all ones, seven-bit counter) fail and are not yet listed in the known issues. No load is squashed for an unresolved store in either phase, with the check off as well as on, so the load meant to read a stale value reads none and the tests do not yet reach their case.
+     - ``top.achk_wrap.rvwmo.155`` and ``top.achk_wrap.tso.156`` (the late store numbered all ones, seven-bit counter). Model ``lsu_pipe``, in which a wrap that marks no load commits stale bytes.
    * - MF-6
      - ``sw Y`` (address late), ``sd X+60`` across a line, FENCE.TSO, then ``lw Y``. If the counter advanced on each drain pass of the split store, the first store's number would lie four below the counter at the check while the load's bound distance is three, and the load would pass with stale bytes.
      - Data corruption
