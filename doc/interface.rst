@@ -566,10 +566,17 @@ with one number. When the counter steps from all ones to zero, every table
 entry is invalidated, the invalidation winning over a write in the same cycle,
 and every load in flight is marked wrapped, exactly as for an epoch wrap.
 
-The table has ``2**GRAN_IDX_W`` entries, each a valid bit and a number. Bit ``i``
-of the index of granule ``g`` is the XOR of every bit ``g[j]`` with
-``j mod GRAN_IDX_W == i``. The parameters of the check are listed in the
-following table.
+The table has ``2**GRAN_IDX_W`` entries, each a valid bit, a number and a mask of
+the bytes written. Bit ``i`` of the index of granule ``g`` is the XOR of every
+bit ``g[j]`` with ``j mod GRAN_IDX_W == i``. A write sets the number and merges
+its bytes into the mask, unless the entry is invalid or its number lies two or
+more blocks behind, in which case the mask takes the new bytes alone. A block is
+``2**k`` numbers with ``k = ceil(log2(SQ_DEPTH))``, and the test is
+``((N >> k) - (n >> k)) mod 4 >= 2`` for the new number ``N`` and the entry's
+number ``n`` (with ``SEQ_W < k + 2`` the mask is always merged). Bytes are
+dropped only from stores at least ``SQ_DEPTH`` numbers older than ``N``, which
+no load still to be checked can reach. The parameters of the check are listed
+in the following table.
 
 .. table:: Address check parameters
 
@@ -596,8 +603,11 @@ no earlier than the cycle after the one in which the SQ head reaches ``P``. Its
 unresolved term is then true only when the load is marked wrapped, or when a
 valid table entry of one of its granules holds a number ``n`` with
 ``1 <= (S - n) mod 2**SEQ_W <= d``, where ``S`` is the counter value at the
-decision (the number that the entry at ``P`` will take). The filter code then
-applies as in section 5.1 with that term in place of the flag. The same term
+decision (the number that the entry at ``P`` will take), and whose mask shares a
+byte with the load's bytes in that granule. The byte test applies to a load that
+was first in the check window when its entries were read. For any other load a
+write to any byte of the granule counts. The filter code then applies as in
+section 5.1 with that term in place of the flag. The same term
 selects the squash cause and decides whether a mismatch trains the predictor.
 Loads without the flag, and every load while ACHK is clear, are decided as in
 section 5.1. Up to four loads are decided per cycle either way.
@@ -606,9 +616,9 @@ The check is sound because, with no remote write, an early value can be stale
 only through an older store that was unresolved at the load's search and younger
 than the store it forwarded from. Such a store has left the SQ before the
 decision and has written every granule it touches with a number inside the
-load's bound, and no younger store can leave before the load commits. Two
-granules that share a table entry, and a store to other bytes of the same
-granule, only cost replays.
+load's bound and its bytes in the mask, and no younger store can leave before
+the load commits. Granules that share a table entry, bytes merged from older
+stores, and whole-granule tests only cost replays.
 
 ACHK is read at the decision, like the filter code, and a write takes effect at
 once. This is safe because the counter, the table and every load's bound and

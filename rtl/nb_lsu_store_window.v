@@ -36,6 +36,7 @@ module nb_lsu_store_window #(
     input wire [4*GRAN_IDX_W-1:0] win_gran0,
     input wire [4*GRAN_IDX_W-1:0] win_gran1,
     input wire [             3:0] win_gran1_en,
+    input wire [            63:0] win_bytes,
 
     // check result per window entry
     output wire [3:0] chk_valid,
@@ -48,6 +49,7 @@ module nb_lsu_store_window #(
     localparam GRAN_ENTRIES = 1 << GRAN_IDX_W;
     localparam GRANS_PER_LINE = `NB_LINE_BYTES / 8;
     localparam GRAN_OFF_W = $clog2(GRANS_PER_LINE);
+    localparam BLOCK_SH = $clog2(SQ_DEPTH);
 
     localparam [SEQ_W-1:0] SEQ_ONE = 1;
     localparam [SEQ_W-1:0] SEQ_LAST = {SEQ_W{1'b1}};
@@ -93,6 +95,8 @@ module nb_lsu_store_window #(
     reg  [GRANS_PER_LINE-1:0] gran_written;
     reg  [    GRAN_OFF_W-1:0] gran_first;
     reg  [    GRAN_OFF_W-1:0] gran_last;
+    wire [               7:0] bytes_a;
+    wire [               7:0] bytes_b;
     wire [    `NB_GRAN_W-1:0] wr_gran_a;
     wire [    `NB_GRAN_W-1:0] wr_gran_b;
     wire [    GRAN_IDX_W-1:0] wr_idx_a;
@@ -120,6 +124,8 @@ module nb_lsu_store_window #(
         end
     end
 
+    assign bytes_a   = drn_mask[gran_first*8+:8];
+    assign bytes_b   = drn_mask[gran_last*8+:8];
     assign wr_gran_a = {drn_line, gran_first};
     assign wr_gran_b = {drn_line, gran_last};
     assign wr_en     = live && drn_fire && drn_writes && (|gran_written);
@@ -143,17 +149,36 @@ module nb_lsu_store_window #(
     // ========================================================================
     reg [GRAN_ENTRIES-1:0] tbl_valid_reg;
     reg [       SEQ_W-1:0] tbl_num_reg   [0:GRAN_ENTRIES-1];
+    reg [             7:0] tbl_bytes_reg [0:GRAN_ENTRIES-1];
 
     // Both granules of a pass take the same number, so two writes that hash
     // to one entry never disagree. The wrap clear wins over a write.
+    //
+    // An entry also keeps the bytes written, merged over recent stores. The
+    // bytes of an earlier store may be dropped only once it is at least
+    // SQ_DEPTH numbers older than the new one, because no load still to be
+    // checked can have a bound reaching back that far. Two block bits of the
+    // number tell that at the cost of a compare of two bits per entry.
     genvar e;
     generate
         for (e = 0; e < GRAN_ENTRIES; e = e + 1) begin : g_entry
             localparam [GRAN_IDX_W-1:0] INDEX = e;
 
-            wire write_here;
+            wire       write_here;
+            wire [7:0] bytes_new;
+            wire       bytes_keep;
 
             assign write_here = wr_en && ((wr_idx_a == INDEX) || (wr_idx_b == INDEX));
+            assign bytes_new  = ((wr_idx_a == INDEX) ? bytes_a : 8'h00) | ((wr_idx_b == INDEX) ? bytes_b : 8'h00);
+
+            if (SEQ_W >= BLOCK_SH + 2) begin : g_block
+                wire [1:0] block_gap;
+
+                assign block_gap  = seq_reg[BLOCK_SH+:2] - tbl_num_reg[e][BLOCK_SH+:2];
+                assign bytes_keep = tbl_valid_reg[e] && (block_gap < 2'd2);
+            end else begin : g_no_block
+                assign bytes_keep = tbl_valid_reg[e];
+            end
 
             always @(posedge clk) begin
                 if (rst || seq_wrap) begin
@@ -165,7 +190,8 @@ module nb_lsu_store_window #(
 
             always @(posedge clk) begin
                 if (write_here) begin
-                    tbl_num_reg[e] <= seq_reg;
+                    tbl_num_reg[e]   <= seq_reg;
+                    tbl_bytes_reg[e] <= bytes_keep ? (tbl_bytes_reg[e] | bytes_new) : bytes_new;
                 end
             end
         end
@@ -188,6 +214,7 @@ module nb_lsu_store_window #(
     reg [4*GRAN_IDX_W-1:0] cap_gran0_reg;
     reg [4*GRAN_IDX_W-1:0] cap_gran1_reg;
     reg [             3:0] cap_gran1_en_reg;
+    reg [            63:0] cap_bytes_reg;
 
     always @(posedge clk) begin
         if (rst || flush_valid) begin
@@ -204,6 +231,7 @@ module nb_lsu_store_window #(
         cap_gran0_reg    <= win_gran0;
         cap_gran1_reg    <= win_gran1;
         cap_gran1_en_reg <= win_gran1_en;
+        cap_bytes_reg    <= win_bytes;
     end
 
     // ========================================================================
@@ -239,10 +267,10 @@ module nb_lsu_store_window #(
             assign num0 = tbl_num_reg[idx0];
             assign num1 = tbl_num_reg[idx1];
 
-            assign in0 = tbl_valid_reg[idx0] &&
+            assign in0 = tbl_valid_reg[idx0] && |(tbl_bytes_reg[idx0] & cap_bytes_reg[s*16+:8]) &&
                          (no_wrap ? ((num0 >= base) && (num0 <= seq_last_reg)) :
                                     ((num0 >= base) || (num0 <= seq_last_reg)));
-            assign in1 = cap_gran1_en_reg[s] && tbl_valid_reg[idx1] &&
+            assign in1 = cap_gran1_en_reg[s] && tbl_valid_reg[idx1] && |(tbl_bytes_reg[idx1] & cap_bytes_reg[s*16+8+:8]) &&
                          (no_wrap ? ((num1 >= base) && (num1 <= seq_last_reg)) :
                                     ((num1 >= base) || (num1 <= seq_last_reg)));
 

@@ -18,10 +18,13 @@ module nb_lsu_store_window_chk #(
     input logic                    wr_en,
     input logic [  GRAN_IDX_W-1:0] wr_idx_a,
     input logic [  GRAN_IDX_W-1:0] wr_idx_b,
+    input logic [             7:0] bytes_a,
+    input logic [             7:0] bytes_b,
     input logic [       SEQ_W-1:0] seq_reg,
     input logic [       SEQ_W-1:0] seq_last_reg,
     input logic [GRAN_ENTRIES-1:0] tbl_valid_reg,
-    input logic [       SEQ_W-1:0] tbl_num_reg  [0:GRAN_ENTRIES-1]
+    input logic [       SEQ_W-1:0] tbl_num_reg  [0:GRAN_ENTRIES-1],
+    input logic [             7:0] tbl_bytes_reg[0:GRAN_ENTRIES-1]
 );
 
     // ========================================================================
@@ -62,6 +65,26 @@ module nb_lsu_store_window_chk #(
     )] == $past(
         seq_reg
     )));
+
+    // an entry holds at least the bytes just written to it
+    a_bytes_a_kept :
+    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> ((tbl_bytes_reg[$past(
+        wr_idx_a
+    )] & $past(
+        bytes_a
+    )) == $past(
+        bytes_a
+    )));
+    a_bytes_b_kept :
+    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> ((tbl_bytes_reg[$past(
+        wr_idx_b
+    )] & $past(
+        bytes_b
+    )) == $past(
+        bytes_b
+    )));
+    a_bytes_written :
+    assert property (@(posedge clk) disable iff (rst) wr_en |-> (bytes_a != 8'h00) && (bytes_b != 8'h00));
 
     // the wrap clears every entry, also one written in the same cycle
     a_clear_on_wrap :
@@ -105,8 +128,11 @@ bind nb_lsu_store_window nb_lsu_store_window_chk #(
     .wr_en        (wr_en),
     .wr_idx_a     (wr_idx_a),
     .wr_idx_b     (wr_idx_b),
+    .bytes_a      (bytes_a),
+    .bytes_b      (bytes_b),
     .seq_reg      (seq_reg),
     .seq_last_reg (seq_last_reg),
     .tbl_valid_reg(tbl_valid_reg),
-    .tbl_num_reg  (tbl_num_reg)
+    .tbl_num_reg  (tbl_num_reg),
+    .tbl_bytes_reg(tbl_bytes_reg)
 );

@@ -294,6 +294,7 @@ module tb_replay;
     logic [ SW-1:0] m_seq;
     bit             m_tbl_valid  [ GN];
     logic [ SW-1:0] m_tbl_num    [ GN];
+    logic [    7:0] m_tbl_bytes  [ GN];
     int             m_wraps;
 
     // Directed drains, taken before random ones
@@ -435,16 +436,26 @@ module tb_replay;
         return x;
     endfunction
 
-    // A store numbered inside the load's bound wrote one of its granules
-    function automatic bit model_hit(int i);
+    // Bytes of the load in its first and second granule
+    function automatic logic [15:0] load_bytes(int i);
+        return ((16'd1 << (1 << e_size[i])) - 16'd1) << e_pa[i][2:0];
+    endfunction
+
+    // A store numbered inside the load's bound wrote one of its granules, and
+    // with bytes, one of the bytes the load reads
+    function automatic bit model_hit(int i, bit bytes);
         bit hit = 1'b0;
         for (int k = 0; k < 2; k++) begin
             logic [GIW-1:0] x;
             logic [ SW-1:0] gap;
+            logic [   15:0] all;
+            logic [    7:0] mine;
             if (k == 1 && !e_gran1_en[i]) continue;
             x    = gran_idx(k ? e_gran1[i] : e_gran0[i]);
             gap  = m_seq - m_tbl_num[x];
-            if (m_tbl_valid[x] && gap >= 1 && int'(gap) <= int'(e_bound[i])) hit = 1'b1;
+            all  = load_bytes(i);
+            mine = bytes ? all[k*8+:8] : 8'hFF;
+            if (m_tbl_valid[x] && |(m_tbl_bytes[x] & mine) && gap >= 1 && int'(gap) <= int'(e_bound[i])) hit = 1'b1;
         end
         return hit;
     endfunction
@@ -452,9 +463,11 @@ module tb_replay;
     // Unresolved term after the address check. The strict model takes only
     // the wrap of the store number, because an epoch wrap after the select
     // does not reach the carried term, and takes the check as on for a load
-    // that saw the enable change.
-    function automatic bit model_unres(int i, bit check, bit wrapped);
-        return e_unres[i] && (!check || wrapped || model_hit(i));
+    // that saw the enable change. A load compares bytes when it was first in
+    // the window at its lookup, and whole granules otherwise, so the byte
+    // form is the least and the granule form the most the design replays.
+    function automatic bit model_unres(int i, bit check, bit wrapped, bit bytes);
+        return e_unres[i] && (!check || wrapped || model_hit(i, bytes));
     endfunction
 
     // Replay need from the filter table, on the events seen since the load
@@ -465,7 +478,7 @@ module tb_replay;
         bit reordered = e_reord[i] || (ev_older.exists(id) && ev_older[id]);
         bit snooped = ev_snoop.exists(id) && ev_snoop[id];
         bit filled = ev_fill.exists(id) && ev_fill[id];
-        bit unres = model_unres(i, achk_en || achk_moved.exists(id), e_seq_wrapped[i]);
+        bit unres = model_unres(i, achk_en || achk_moved.exists(id), e_seq_wrapped[i], 1'b1);
         if (e_nocheck[i]) return 1'b0;
         case (filter)
             `NB_FILTER_ALL:      return 1'b1;
@@ -482,7 +495,7 @@ module tb_replay;
         bit snooped = e_wrapped[i] || (e_snoop0[i] != m_snoop[e_bucket0[i]]) ||
                       (e_split[i] && (e_snoop1[i] != m_snoop[e_bucket1[i]]));
         bit filled = e_wrapped[i] || (e_fill[i] != m_fill);
-        bit unres = model_unres(i, achk_en, e_wrapped[i]);
+        bit unres = model_unres(i, achk_en, e_wrapped[i], 1'b0);
         case (filter)
             `NB_FILTER_ALL:      return 1'b1;
             `NB_FILTER_NO_REORD: return reordered || unres;
@@ -680,6 +693,7 @@ module tb_replay;
     bit            prev_unres       [  4];
     int            prev_pos         [  4];
     bit            unres_sel        [int];
+    bit            unres_wide       [int];
     bit            taken_ids        [int];
     int            pass_cyc         [int];
     bit            prev_taken;
@@ -701,6 +715,12 @@ module tb_replay;
     // directed injection for the next cycle
     bit            inj_flush;
     logic  [  7:0] inj_flush_tag;
+
+    // The carried unresolved term lies between the byte and granule forms
+    function automatic bit sel_matches(int id, logic value);
+        if (!unres_sel.exists(id)) return 1'b0;
+        return (value === unres_sel[id]) || (value === unres_wide[id]);
+    endfunction
 
     task automatic fail(string msg);
         errors++;
@@ -750,7 +770,8 @@ module tb_replay;
         // from the model, as the compare stage will carry it
         if (dut.rq_free && dut.r0_load) begin
             int si = idx_of(rd_flat);
-            unres_sel[e_id[si]] = model_unres(si, achk_en, e_wrapped[si]);
+            unres_sel[e_id[si]]  = model_unres(si, achk_en, e_wrapped[si], 1'b1);
+            unres_wide[e_id[si]] = model_unres(si, achk_en, e_wrapped[si], 1'b0);
         end
 
         // store numbers, wrap and granule table
@@ -760,6 +781,8 @@ module tb_replay;
             if (dut.u_store_window.tbl_valid_reg[x] !== m_tbl_valid[x]) fail($sformatf("table valid %0d", x));
             else if (m_tbl_valid[x] && dut.u_store_window.tbl_num_reg[x] !== m_tbl_num[x])
                 fail($sformatf("table number %0d", x));
+            else if (m_tbl_valid[x] && dut.u_store_window.tbl_bytes_reg[x] !== m_tbl_bytes[x])
+                fail($sformatf("table bytes %0d", x));
         end
 
         // replay cause counters of the load at compare
@@ -767,8 +790,8 @@ module tb_replay;
             int rid = e_id[ci];
             if (!unres_sel.exists(rid)) fail("replay counted for a load never read");
             else begin
-                if (cnt_replay_unres !== unres_sel[rid]) fail("replay cause unresolved");
-                if (cnt_replay_epoch !== (!unres_sel[rid] && filter != `NB_FILTER_ALL)) fail("replay cause epoch");
+                if (!sel_matches(rid, cnt_replay_unres)) fail("replay cause unresolved");
+                if (cnt_replay_epoch !== (!cnt_replay_unres && filter != `NB_FILTER_ALL)) fail("replay cause epoch");
             end
         end else if (cnt_replay_unres || cnt_replay_epoch) begin
             fail("replay cause without a replay");
@@ -967,12 +990,12 @@ module tb_replay;
             if (m_late_data !== exp_val) fail($sformatf("late data %h, expected %h", m_late_data, exp_val));
             for (int c = arrival[id] + 1; c < cyc; c++) if (hop_late_at[c]) blocked++;
             if (cyc - arrival[id] > 2 + blocked) fail("squash later than two cycles after the data");
-            if (train_valid !== unres_sel[id]) fail("training pulse");
+            if (!sel_matches(id, train_valid)) fail("training pulse");
             if (train_valid && (train_load_ssit !== e_ssit[ci] || train_store_ssit !== e_unres_ssit[ci]))
                 fail("training indexes");
             if ((cnt_squash_unres + cnt_squash_epoch + cnt_squash_both + cnt_squash_other) != 1)
                 fail("squash cause count");
-            if ((cnt_squash_unres || cnt_squash_both) !== unres_sel[id]) fail("squash cause unresolved");
+            if ((cnt_squash_unres || cnt_squash_both) !== train_valid) fail("squash cause unresolved");
             squash_cyc[id] = cyc;
             if (rob_flush_on_squash) begin
                 sq_flush_pending = 1'b1;
@@ -1133,6 +1156,10 @@ module tb_replay;
             for (int g = 0; g < 8; g++) begin
                 if (|drn_mask[g*8+:8]) begin
                     logic [GIW-1:0] x = gran_idx({drn_line, 3'(g)});
+                    logic [    1:0] block_gap;
+                    block_gap      = 2'((m_seq >> $clog2(SQD)) - (m_tbl_num[x] >> $clog2(SQD)));
+                    m_tbl_bytes[x] = ((m_tbl_valid[x] && block_gap < 2) ? m_tbl_bytes[x] : 8'h00) |
+                                     drn_mask[g*8+:8];
                     m_tbl_valid[x] = 1'b1;
                     m_tbl_num[x]   = m_seq;
                 end
@@ -1448,6 +1475,7 @@ module tb_replay;
         for (int x = 0; x < GN; x++) begin
             m_tbl_valid[x] = 1'b0;
             m_tbl_num[x]   = '0;
+            m_tbl_bytes[x] = '0;
         end
         drn_queue.delete();
         drn_second_due = 1'b0;
@@ -2233,6 +2261,19 @@ module tb_replay;
         end
     endtask
 
+    // Stores that write nothing, enough that the next write to any entry
+    // drops the bytes it holds
+    task automatic age_table();
+        drn_t stores[$];
+        for (int k = 0; k < 2 * SQD; k++) stores.push_back(store_at(3900, 8, 0));
+        while (stores.size() != 0) begin
+            drn_t part[$];
+            while (stores.size() != 0 && part.size() < SQD) part.push_back(stores.pop_front());
+            older_stores(part);
+            while (sq_count() != 0 || drn_second_due) step();
+        end
+    endtask
+
     task automatic place_load(int i, int addr, int size, int bound);
         e_pa[i]       = 48'(addr);
         e_pa_hi[i]    = 42'(addr / 64 + 1);
@@ -2271,6 +2312,8 @@ module tb_replay;
         quiet();
         filter = `NB_FILTER_NUS_NRS;
         for (int on = 0; on < 2; on++) begin
+            // a granule no earlier store wrote
+            int fresh = 64 * (30 + on);
             set_achk(on[0]);
             // stores that write nothing, or bytes of other granules
             check_case('{store_at(base, 8, 0), store_at(base, 8, 0)}, 2, base, 3, 0, "no write", !on[0]);
@@ -2283,8 +2326,14 @@ module tb_replay;
             check_case('{store_at(base + 8, 2)}, 1, base + 6, 2, 0, "second granule", 1'b1);
             // a line-crossing load and a store to the start of its second line
             check_case('{store_at(base + 48, 1)}, 1, base + 44, 3, 0, "second line", 1'b1);
-            // a store to the other bytes of the load's granule still counts
-            check_case('{store_at(base + 6, 2)}, 1, base, 1, 0, "same granule", 1'b1);
+            // the first load in the window compares bytes inside its granule
+            age_table();
+            check_case('{store_at(fresh + 6, 2)}, 1, fresh, 1, 0, "other bytes", !on[0]);
+            age_table();
+            check_case('{store_at(fresh + 1, 2)}, 1, fresh, 1, 0, "one byte shared", 1'b1);
+            // bytes of an older store in the entry are kept while a load may
+            // still reach them
+            check_case('{store_at(base + 1, 1), store_at(base + 6, 1)}, 2, base, 1, 0, "kept bytes", 1'b1);
             // a wrapped load keeps the unresolved replay
             check_case(none, 1, base, 3, 1, "wrapped", 1'b1);
         end
