@@ -572,8 +572,9 @@ bit ``g[j]`` with ``j mod GRAN_IDX_W == i``. A write sets the number and merges
 its bytes into the mask, unless the entry is invalid or its number lies two or
 more blocks behind, in which case the mask takes the new bytes alone. A block is
 ``2**k`` numbers with ``k = ceil(log2(SQ_DEPTH))``, and the test is
-``((N >> k) - (n >> k)) mod 4 >= 2`` for the new number ``N`` and the entry's
-number ``n`` (with ``SEQ_W < k + 2`` the mask is always merged). Bytes are
+``((N >> k) - (n >> k)) mod 2**g >= 2`` for the new number ``N``, the entry's
+number ``n`` and ``g = min(4, SEQ_W - k)`` (with ``g < 2`` the mask is always
+merged). Bytes are
 dropped only from stores at least ``SQ_DEPTH`` numbers older than ``N``, which
 no load still to be checked can reach. The parameters of the check are listed
 in the following table.

@@ -50,6 +50,7 @@ module nb_lsu_store_window #(
     localparam GRANS_PER_LINE = `NB_LINE_BYTES / 8;
     localparam GRAN_OFF_W = $clog2(GRANS_PER_LINE);
     localparam BLOCK_SH = $clog2(SQ_DEPTH);
+    localparam GAP_W = (SEQ_W - BLOCK_SH >= 4) ? 4 : SEQ_W - BLOCK_SH;
 
     localparam [SEQ_W-1:0] SEQ_ONE = 1;
     localparam [SEQ_W-1:0] SEQ_LAST = {SEQ_W{1'b1}};
@@ -157,8 +158,9 @@ module nb_lsu_store_window #(
     // An entry also keeps the bytes written, merged over recent stores. The
     // bytes of an earlier store may be dropped only once it is at least
     // SQ_DEPTH numbers older than the new one, because no load still to be
-    // checked can have a bound reaching back that far. Two block bits of the
-    // number tell that at the cost of a compare of two bits per entry.
+    // checked can have a bound reaching back that far. Up to four block bits
+    // of the number tell that cheaply: two blocks apart is more than SQ_DEPTH,
+    // and an older entry that aliases to a near block only keeps more bytes.
     genvar e;
     generate
         for (e = 0; e < GRAN_ENTRIES; e = e + 1) begin : g_entry
@@ -171,11 +173,11 @@ module nb_lsu_store_window #(
             assign write_here = wr_en && ((wr_idx_a == INDEX) || (wr_idx_b == INDEX));
             assign bytes_new  = ((wr_idx_a == INDEX) ? bytes_a : 8'h00) | ((wr_idx_b == INDEX) ? bytes_b : 8'h00);
 
-            if (SEQ_W >= BLOCK_SH + 2) begin : g_block
-                wire [1:0] block_gap;
+            if (GAP_W >= 2) begin : g_block
+                wire [GAP_W-1:0] block_gap;
 
-                assign block_gap  = seq_reg[BLOCK_SH+:2] - tbl_num_reg[e][BLOCK_SH+:2];
-                assign bytes_keep = tbl_valid_reg[e] && (block_gap < 2'd2);
+                assign block_gap  = seq_reg[BLOCK_SH+:GAP_W] - tbl_num_reg[e][BLOCK_SH+:GAP_W];
+                assign bytes_keep = tbl_valid_reg[e] && (block_gap < 2);
             end else begin : g_no_block
                 assign bytes_keep = tbl_valid_reg[e];
             end

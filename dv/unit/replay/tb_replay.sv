@@ -1157,7 +1157,8 @@ module tb_replay;
                 if (|drn_mask[g*8+:8]) begin
                     logic [GIW-1:0] x = gran_idx({drn_line, 3'(g)});
                     logic [    1:0] block_gap;
-                    block_gap      = 2'((m_seq >> $clog2(SQD)) - (m_tbl_num[x] >> $clog2(SQD)));
+                    block_gap = 2'((m_seq >> $clog2(SQD)) - (m_tbl_num[x] >> $clog2(SQD)));
+                    if (SW - $clog2(SQD) < 2) block_gap = 2'd0;
                     m_tbl_bytes[x] = ((m_tbl_valid[x] && block_gap < 2) ? m_tbl_bytes[x] : 8'h00) |
                                      drn_mask[g*8+:8];
                     m_tbl_valid[x] = 1'b1;
