@@ -15,7 +15,8 @@ module tb_replay;
     localparam LPW = LIW + 1;
     localparam SIW = 3;
     localparam SPW = SIW + 1;
-    localparam NBK = 16;
+    localparam NBK = `NB_BUCKETS;
+    localparam BKW = `NB_BUCKET_W;
     localparam SW = 5;
     localparam GIW = 3;
     localparam GN = 1 << GIW;
@@ -65,8 +66,8 @@ module tb_replay;
     logic [       3:0] win_split;
     logic [  4*EW-1:0] win_snoop0;
     logic [  4*EW-1:0] win_snoop1;
-    logic [      15:0] win_bucket0;
-    logic [      15:0] win_bucket1;
+    logic [ 4*BKW-1:0] win_bucket0;
+    logic [ 4*BKW-1:0] win_bucket1;
     logic [  4*EW-1:0] win_fill;
     logic [  4*EW-1:0] win_rpl;
     logic [ 4*SPW-1:0] win_sq_pos;
@@ -261,8 +262,8 @@ module tb_replay;
     logic [    1:0] e_size       [LQD];
     logic [ EW-1:0] e_snoop0     [LQD];
     logic [ EW-1:0] e_snoop1     [LQD];
-    logic [    3:0] e_bucket0    [LQD];
-    logic [    3:0] e_bucket1    [LQD];
+    logic [BKW-1:0] e_bucket0    [LQD];
+    logic [BKW-1:0] e_bucket1    [LQD];
     logic [ EW-1:0] e_fill       [LQD];
     logic [ EW-1:0] e_rpl        [LQD];
     logic [    7:0] e_tag        [LQD];
@@ -390,8 +391,9 @@ module tb_replay;
         return (sq_tail_flat - sq_head_flat + 2 * SQD) % (2 * SQD);
     endfunction
 
-    function automatic logic [3:0] bucket_of_line(logic [41:0] line);
-        return line[3:0] ^ {2'b00, line[5:4]};
+    function automatic logic [BKW-1:0] bucket_of_line(logic [41:0] line);
+        logic [11:0] page_off = {line[5:0], 6'b000000};
+        return `NB_BUCKET_OF(page_off);
     endfunction
 
     function automatic bit chance(int pct);
@@ -521,8 +523,8 @@ module tb_replay;
             win_split[w]         = e_split[i];
             win_snoop0[w*EW+:EW] = e_snoop0[i];
             win_snoop1[w*EW+:EW] = e_snoop1[i];
-            win_bucket0[w*4+:4]  = e_bucket0[i];
-            win_bucket1[w*4+:4]  = e_bucket1[i];
+            win_bucket0[w*BKW+:BKW] = e_bucket0[i];
+            win_bucket1[w*BKW+:BKW] = e_bucket1[i];
             win_fill[w*EW+:EW]   = e_fill[i];
             win_rpl[w*EW+:EW]    = e_rpl[i];
             win_sq_pos[w*SPW+:SPW] = e_sq_pos[i];
@@ -593,7 +595,7 @@ module tb_replay;
         e_pa[i]         = 48'(line * 64 + off);
         e_pa_hi[i]      = 42'(line + 1);
         e_bucket0[i]    = bucket_of_line(42'(line));
-        e_bucket1[i]    = e_split[i] ? bucket_of_line(42'(line + 1)) : 4'($urandom);
+        e_bucket1[i]    = e_split[i] ? bucket_of_line(42'(line + 1)) : BKW'($urandom);
         e_tag[i]        = next_tag + 8'($urandom_range(1));
         next_tag        = e_tag[i] + 8'd1;
         e_sq_pos[i]     = sq_ptr(sq_tail_flat);
@@ -1134,7 +1136,7 @@ module tb_replay;
     task automatic advance();
         bit mine_req = samp_mine_req;
         bit wrapped_now = 1'b0;
-        logic [3:0] inv_b = bucket_of_line(s_ev_inv_line);
+        logic [BKW-1:0] inv_b = bucket_of_line(s_ev_inv_line);
 
         // epochs
         if (s_ev_inv_valid) begin
