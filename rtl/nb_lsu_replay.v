@@ -443,15 +443,12 @@ module nb_lsu_replay #(
         end
     endgenerate
 
-    // Address check of the unresolved flag. Only the first window entry has
-    // its address here, so the others compare whole granules.
+    // Address check of the unresolved flag, bytes of the first window entry
     wire [ 3:0] first_len;
     wire [15:0] first_bytes;
-    wire [63:0] win_bytes;
 
     assign first_len   = 4'd1 << det_size;
     assign first_bytes = ((16'd1 << first_len) - 16'd1) << det_pa[2:0];
-    assign win_bytes   = {{48{1'b1}}, first_bytes};
 
     nb_lsu_store_window #(
         .LQ_DEPTH  (LQ_DEPTH),
@@ -480,7 +477,7 @@ module nb_lsu_replay #(
         .win_gran0   (win_gran0),
         .win_gran1   (win_gran1),
         .win_gran1_en(win_gran1_en),
-        .win_bytes   (win_bytes),
+        .first_bytes (first_bytes),
         .chk_valid   (chk_valid),
         .chk_hit     (chk_hit)
     );

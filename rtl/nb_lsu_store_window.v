@@ -36,7 +36,7 @@ module nb_lsu_store_window #(
     input wire [4*GRAN_IDX_W-1:0] win_gran0,
     input wire [4*GRAN_IDX_W-1:0] win_gran1,
     input wire [             3:0] win_gran1_en,
-    input wire [            63:0] win_bytes,
+    input wire [            15:0] first_bytes,
 
     // check result per window entry
     output wire [3:0] chk_valid,
@@ -216,7 +216,7 @@ module nb_lsu_store_window #(
     reg [4*GRAN_IDX_W-1:0] cap_gran0_reg;
     reg [4*GRAN_IDX_W-1:0] cap_gran1_reg;
     reg [             3:0] cap_gran1_en_reg;
-    reg [            63:0] cap_bytes_reg;
+    reg [            15:0] cap_bytes_reg;
 
     always @(posedge clk) begin
         if (rst || flush_valid) begin
@@ -233,7 +233,7 @@ module nb_lsu_store_window #(
         cap_gran0_reg    <= win_gran0;
         cap_gran1_reg    <= win_gran1;
         cap_gran1_en_reg <= win_gran1_en;
-        cap_bytes_reg    <= win_bytes;
+        cap_bytes_reg    <= first_bytes;
     end
 
     // ========================================================================
@@ -260,6 +260,8 @@ module nb_lsu_store_window #(
             wire [     SEQ_W-1:0] num1;
             wire                  in0;
             wire                  in1;
+            wire                  bytes0;
+            wire                  bytes1;
 
             assign bound = cap_bound_reg[s*SQ_PTR_W+:SQ_PTR_W];
             assign base = seq_reg - {{(SEQ_W - SQ_PTR_W) {1'b0}}, bound};
@@ -269,10 +271,20 @@ module nb_lsu_store_window #(
             assign num0 = tbl_num_reg[idx0];
             assign num1 = tbl_num_reg[idx1];
 
-            assign in0 = tbl_valid_reg[idx0] && |(tbl_bytes_reg[idx0] & cap_bytes_reg[s*16+:8]) &&
+            // Only the first entry of the window has its address here, so the
+            // others take any write to their granules.
+            if (s == 0) begin : g_bytes
+                assign bytes0 = |(tbl_bytes_reg[idx0] & cap_bytes_reg[7:0]);
+                assign bytes1 = |(tbl_bytes_reg[idx1] & cap_bytes_reg[15:8]);
+            end else begin : g_granule
+                assign bytes0 = 1'b1;
+                assign bytes1 = 1'b1;
+            end
+
+            assign in0 = tbl_valid_reg[idx0] && bytes0 &&
                          (no_wrap ? ((num0 >= base) && (num0 <= seq_last_reg)) :
                                     ((num0 >= base) || (num0 <= seq_last_reg)));
-            assign in1 = cap_gran1_en_reg[s] && tbl_valid_reg[idx1] && |(tbl_bytes_reg[idx1] & cap_bytes_reg[s*16+8+:8]) &&
+            assign in1 = cap_gran1_en_reg[s] && tbl_valid_reg[idx1] && bytes1 &&
                          (no_wrap ? ((num1 >= base) && (num1 <= seq_last_reg)) :
                                     ((num1 >= base) || (num1 <= seq_last_reg)));
 
