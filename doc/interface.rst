@@ -564,7 +564,9 @@ granule table, at the entry of every 8-byte granule (``PA[47:3]``) in which it
 writes a byte. A store that crosses a line does this on each of its two passes,
 with one number. When the counter steps from all ones to zero, every table
 entry is invalidated, the invalidation winning over a write in the same cycle,
-and every load in flight is marked wrapped, exactly as for an epoch wrap.
+and every load in flight is marked wrapped, exactly as for an epoch wrap. The
+marking is done whatever ACHK, so a load in flight at such a wrap also reads its
+stamps as changed, and a squash of it counts both causes.
 
 The table has ``2**GRAN_IDX_W`` entries, each a valid bit, a number and a mask of
 the bytes written. Bit ``i`` of the index of granule ``g`` is the XOR of every
