@@ -90,6 +90,11 @@ TOP_TESTS  += achk_dr15.rvwmo.141 achk_dr15.tso.142 achk_dr16.rvwmo.143 achk_dr1
               achk_wrap.rvwmo.155 achk_wrap.tso.156 achk_toggle.rvwmo.157 achk_toggle.tso.158 \
               achk_flush.rvwmo.159 achk_flush.tso.160
 
+# Two harts: resets of both and of one in mid-traffic, DTLB faults, IRIW with agent readers
+TOP_TESTS  += mp_reset.rvwmo.171 mp_reset.tso.172 mp_reset_one.rvwmo.173 mp_reset_one.tso.174 \
+              mp_faults.tso.175 mp_faults.rvwmo.176 litmus_iriw_readers.rvwmo.177 \
+              litmus_iriw_readers.tso.178
+
 # Top-level tests also run in Verilator, which later measures coverage
 VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
 
