@@ -443,7 +443,13 @@ module nb_lsu_replay #(
         end
     endgenerate
 
-    // Address check of the unresolved flag
+    // Address check of the unresolved flag, bytes of the first window entry
+    wire [ 3:0] first_len;
+    wire [15:0] first_bytes;
+
+    assign first_len   = 4'd1 << det_size;
+    assign first_bytes = ((16'd1 << first_len) - 16'd1) << det_pa[2:0];
+
     nb_lsu_store_window #(
         .LQ_DEPTH  (LQ_DEPTH),
         .SQ_DEPTH  (SQ_DEPTH),
@@ -471,6 +477,7 @@ module nb_lsu_replay #(
         .win_gran0   (win_gran0),
         .win_gran1   (win_gran1),
         .win_gran1_en(win_gran1_en),
+        .first_bytes (first_bytes),
         .chk_valid   (chk_valid),
         .chk_hit     (chk_hit)
     );
