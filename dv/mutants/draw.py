@@ -44,10 +44,10 @@ HEADER = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 ADDITIONS = {
     "address_check": [
         ("table_write", "replay",      ["nb_lsu_store_window.v"],     r"tbl_|gran|wr_en", 2),
-        ("bound",       "store_queue", ["nb_lsu_sq_search.v"],        r"bound|old_|oldest|unr_", 2),
-        ("split_merge", "load_pipe",   ["nb_lsu_load_pipe_merge.v"],  r"bound|hold_unres", 2),
+        ("bound",       "store_queue", ["nb_lsu_sq_search.v"],        r"bound|oldest", 2),
+        ("split_merge", "load_pipe",   ["nb_lsu_load_pipe_merge.v"],  r"bound", 2),
         ("last_pass",   "store_queue", ["nb_lsu_sq_address_pipe.v"],  r"resolves|last", 2),
-        ("wrap",        "replay",      ["nb_lsu_store_window.v"],     r"wrap", 2),
+        ("wrap",        "replay",      ["nb_lsu_store_window.v"],     r"seq_wrap|seq_reg", 2),
     ],
 }
 
