@@ -21,6 +21,7 @@ class nb_tb_achk_base extends nb_tb_replay_base;
   longint unsigned phase_count[PHASES][`NB_NUM_CNT];
   string           counter_name[`NB_NUM_CNT];
   int              lines_taken;
+  bit              toggled;
 
   function new(virtual nb_lsu_if vif);
     super.new(vif);
@@ -168,7 +169,7 @@ class nb_tb_achk_base extends nb_tb_replay_base;
       expect_exact(p, `NB_CNT_REPLAY_EPOCH, 0);
       expect_exact(p, `NB_CNT_SQUASH_EPOCH, 0);
     end
-    expect_exact(0, `NB_CNT_CHECK_SAVED, 0);
+    if (!toggled) expect_exact(0, `NB_CNT_CHECK_SAVED, 0);
     expectations();
   endtask
 
@@ -640,7 +641,8 @@ class nb_tb_achk_stale extends nb_tb_achk_base;
     super.new(vif);
   endfunction
 
-  // One load overlaps the late store, two read other granules of its line
+  // Two loads read other granules of the late store's line and the youngest overlaps it,
+  // so that its squash removes neither of the others
   virtual function void build_case(int phase);
     bit [63:0] line;
     int        granule;
@@ -649,10 +651,10 @@ class nb_tb_achk_stale extends nb_tb_achk_base;
       granule = (g + phase) % 8;
       begin_group();
       void'(timed_store(line + 64'(8 * granule), `NB_SZ_DOUBLE, BASE + LATE));
-      overlap_load.push_back(timed_load(line + 64'(8 * granule), `NB_SZ_DOUBLE, BASE));
-      is_overlap[overlap_load[$]] = 1'b1;
       void'(timed_load(line + 64'(8 * (granule ^ 1)), `NB_SZ_DOUBLE, BASE));
-      void'(timed_load(line + 64'(8 * (granule ^ 4)), `NB_SZ_DOUBLE, BASE + 1));
+      void'(timed_load(line + 64'(8 * (granule ^ 4)), `NB_SZ_DOUBLE, BASE));
+      overlap_load.push_back(timed_load(line + 64'(8 * granule), `NB_SZ_DOUBLE, BASE + 1));
+      is_overlap[overlap_load[$]] = 1'b1;
       end_group();
     end
   endfunction
@@ -681,8 +683,10 @@ class nb_tb_achk_toggle extends nb_tb_achk_stale;
   bit toggling;
   int writes;
 
+  // The bit changes in both phases, which differ only in the setting they start from
   function new(virtual nb_lsu_if vif);
     super.new(vif);
+    toggled = 1'b1;
   endfunction
 
   task toggle();
@@ -712,11 +716,17 @@ class nb_tb_achk_toggle extends nb_tb_achk_stale;
 
   virtual function void expectations();
     $display("achk_toggle: %0d writes of the check bit", writes);
+    // Every flagged load is decided once, under the bit in force at its decision
     for (int p = 0; p < PHASES; p++) begin
       expect_exact(p, `NB_CNT_SQUASH_UNRES, GROUPS);
       expect_count(p, `NB_CNT_REPLAY_UNRES, GROUPS, 3 * GROUPS);
-      expect_count(p, `NB_CNT_CHECK_SAVED, 0, 2 * GROUPS);
+      if (phase_count[p][`NB_CNT_REPLAY_UNRES] + phase_count[p][`NB_CNT_CHECK_SAVED] != 3 * GROUPS)
+        nb_tb_fail($sformatf("achk_toggle, phase %0d: %0d replays and %0d saves of %0d flagged loads",
+                             p, phase_count[p][`NB_CNT_REPLAY_UNRES],
+                             phase_count[p][`NB_CNT_CHECK_SAVED], 3 * GROUPS));
     end
+    if (phase_count[0][`NB_CNT_CHECK_SAVED] + phase_count[1][`NB_CNT_CHECK_SAVED] == 0)
+      nb_tb_fail("achk_toggle: no flagged load was decided with the check on");
     if (writes < 4 * GROUPS) nb_tb_fail($sformatf("achk_toggle: only %0d writes of the check bit", writes));
   endfunction
 
