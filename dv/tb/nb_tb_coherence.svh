@@ -66,6 +66,37 @@ class nb_tb_coherence;
       end
   endfunction
 
+  // ------------------------------------------------------------------------
+  // One writer or several readers per line
+  // ------------------------------------------------------------------------
+  function bit held_elsewhere(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h]) if (h != hart && caches[h].resident.exists(line)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One fill of a line per cycle across the L1Ds, so that the grant of one never invalidates a
+  // line that another has just reported filled
+  function bit filled_elsewhere(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h])
+      if (h != hart && caches[h].fill_cycle == caches[h].now && caches[h].fill_line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A read copy takes write permission from every other L1D, except from a lock holder, whose
+  // unlocking write then invalidates the copy
+  function void share(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h]) if (h != hart && !caches[h].holds_lock(line)) caches[h].writable.delete(line);
+  endfunction
+
+  // Granting write permission invalidates every other copy
+  function void own(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h])
+      if (h != hart && caches[h].resident.exists(line)) begin
+        caches[h].external_invalidate(line);
+        invalidations++;
+      end
+  endfunction
+
   // No other hart locks the line or still owes an invalidation of it
   function bit can_grant(int hart, bit [`NB_LINE_W-1:0] line);
     foreach (caches[h])

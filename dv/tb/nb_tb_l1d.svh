@@ -143,6 +143,8 @@ class nb_tb_l1d;
 
   // Invalidation on the event port this cycle, and those held back
   longint               inv_cycle;
+  longint               fill_cycle;
+  bit [`NB_LINE_W-1:0]  fill_line;
   bit [`NB_LINE_W-1:0]  inv_line;
   bit [`NB_LINE_W-1:0]  deferred[$];
   longint               deferred_at[$];
@@ -190,7 +192,8 @@ class nb_tb_l1d;
     if (shared != null) mem = shared;
     else mem = new();
     device    = new();
-    inv_cycle = -1;
+    inv_cycle  = -1;
+    fill_cycle = -1;
     for (int m = 0; m < MSHRS; m++) mshr[m] = new();
     reset();
     if (coherence != null) coherence.attach(hart, this);
@@ -211,9 +214,15 @@ class nb_tb_l1d;
     device.reset();
   endfunction
 
+  // A writable line is held by no other L1D, so warming a line takes write permission from the
+  // others and gets it only when no other L1D holds the line
   function void warm(bit [`NB_PA_W-1:0] address);
-    resident[address[`NB_PA_W-1:6]] = 1'b1;
-    if ($urandom_range(1)) writable[address[`NB_PA_W-1:6]] = 1'b1;
+    bit [`NB_LINE_W-1:0] line;
+    line = address[`NB_PA_W-1:6];
+    resident[line] = 1'b1;
+    if (coherence != null) coherence.share(hart, line);
+    if ($urandom_range(1) && (coherence == null || !coherence.held_elsewhere(hart, line)))
+      writable[line] = 1'b1;
   endfunction
 
   function void drive_idle();
@@ -356,12 +365,15 @@ class nb_tb_l1d;
           (mshr[m].uncached || !fill_held.exists(mshr[m].line)) &&
           (mshr[m].uncached || !mshr[m].for_write || coherence == null ||
            coherence.can_grant(hart, mshr[m].line)) &&
+          (mshr[m].uncached || coherence == null || !coherence.filled_elsewhere(hart, mshr[m].line)) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
       if (mshr[best].last_refusal >= cycle)
         nb_tb_fail($sformatf("L1D rule 1: fill of MSHR %0d not after its miss response", best));
       vif.s_l1ev_fill_valid = 1'b1;
       vif.s_l1ev_fill_line  = mshr[best].line;
+      fill_cycle            = cycle;
+      fill_line             = mshr[best].line;
       vif.s_l1ev_fill_mshr  = best;
       fills++;
       note($sformatf("fill line %h MSHR %0d%s", mshr[best].line, best,
@@ -372,7 +384,13 @@ class nb_tb_l1d;
       end else begin
         if (mshr[best].upgrade) permission_fills++;
         resident[mshr[best].line] = 1'b1;
-        if (mshr[best].for_write || $urandom_range(1)) writable[mshr[best].line] = 1'b1;
+        if (coherence == null) begin
+          if (mshr[best].for_write || $urandom_range(1)) writable[mshr[best].line] = 1'b1;
+        end else if (mshr[best].for_write ||
+                     ($urandom_range(1) && !coherence.held_elsewhere(hart, mshr[best].line))) begin
+          writable[mshr[best].line] = 1'b1;
+          coherence.own(hart, mshr[best].line);
+        end else coherence.share(hart, mshr[best].line);
         mshr[best].valid = 1'b0;
       end
     end
