@@ -90,7 +90,7 @@ The findings of the first review are listed below.
      - Eight SB entries held eight cycles each give one store per cycle with no slack.
      - Target missed
      - Selection in the insertion cycle, response two cycles after the request, two hold cycles.
-     - ``unit.store_buffer`` (DR-12 case). The throughput run is not yet written.
+     - ``unit.store_buffer`` (DR-12 case), ``top.throughput.rvwmo.93`` (stores at random offsets in three pages).
    * - DR-13
      - Two loads finishing together on the two pipes mark the younger one reordered.
      - Target missed
@@ -192,7 +192,7 @@ fault in the design as built, and the reason is given in place of a fix.
      - Independent always-hitting loads with no replay: a compare stage that takes one load per cycle makes at most one load per cycle commit-ready.
      - Target missed
      - While no replay is in flight, the check pointer passes up to four loads per cycle that need none, straight from the window. Only loads behind a replay in flight go through the compare stage one per cycle.
-     - ``unit.replay`` (four loads pass in one cycle). The two-load commit throughput run is not yet written.
+     - ``unit.replay`` (four loads pass in one cycle), ``top.throughput.rvwmo.93`` (two loads and one store committed per cycle in at least 95% of cycles).
    * - PR-2
      - ``St X; FENCE; Ld Y`` on each of two harts: the read of Y is sent before the FENCE completes and is used after it, so both loads read 0.
      - Ordering violation
@@ -231,10 +231,7 @@ fault in the design as built, and the reason is given in place of a fix.
 
 The review of the address check of the unresolved flag found the cases below.
 The protocol model ``lsu_pipe`` was then run on the check with the fixes in
-place, and the rows name what it showed. The directed tests named here have not
-yet run against RTL that holds the whole check (the store queue does not yet
-report the search bound or mark the entries that write memory), so none of
-them counts as passing.
+place, and the rows name what it showed.
 
 .. list-table:: Address check review
    :header-rows: 1
@@ -259,17 +256,18 @@ them counts as passing.
      - The proof with the check on, as first worded, was too strong (a store older than the forwarding store need not cause a replay) and too weak (it kept the reordered condition, so in-order loads were unchecked), and a check that is on at reset breaks the requirements' property as worded.
      - Unsound proof
      - The check is off at reset. With it off, the property as worded. With it on, the property over every load bounded by the forwarding store, plus the numbering invariant, with FENCE.TSO and split accesses in the harness.
-     - ``make formal`` proves the property with the check off (replay proof). The property with the check on and the numbering invariant are not yet written, so this finding is not covered.
+     - Not covered. ``make formal`` checks the replay rule as worded, without the address check, to depth 12 only (known issue NB-1). The property with the check on and the numbering invariant are not yet written.
    * - DR-18
      - A copy with dst = src + 0x1080 puts store i-16 and load i on one page offset, so a hash of page-offset bits sends every flagged load to a hit, whatever the table size.
      - Target missed
      - The hash takes the whole physical granule address. The bound is the later of the store after the forwarding store and the oldest older unresolved store.
-     - ``prog_rate.copy_align.rvwmo.211`` to ``.216`` (random source and destination alignments and distances, replays per thousand loads, target 50) and ``prog.copy_align`` in both modes (seeds 201 to 206).
+     - ``prog_rate.copy_align.rvwmo.211``, ``prog_rate.copy_align.rvwmo.212``, ``prog_rate.copy_align.rvwmo.213``, ``prog_rate.copy_align.rvwmo.214``, ``prog_rate.copy_align.rvwmo.215`` and ``prog_rate.copy_align.rvwmo.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only). ``prog_rate.copy_align.rvwmo.211`` fails with 53.0 replays per thousand committed loads and is not yet listed in the known issues.
    * - DR-19
      - A split ``sd`` at X+60 and a younger ``lw`` at X+64 issue together. The load's L2 search meets the store's first pass in S2 and counts the store as resolved, so the load reads stale bytes with its unresolved flag clear.
      - Data corruption
      - The same-cycle S2 compare counts a store as resolved only on its last pass.
      - ``top.achk_dr19.rvwmo.145`` and ``top.achk_dr19.tso.146`` (load issued from one cycle before to two after the store), with the check off and on. Model ``lsu_pipe``, in which the first-pass rule commits stale bytes with the check off and on.
+
 The model also found the three faults below in forms of the check that the
 plan does not use. The first is the rule for wrapped loads that the review
 noted without a case.
