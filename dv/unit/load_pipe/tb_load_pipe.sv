@@ -14,6 +14,10 @@ module tb_load_pipe #(
     localparam NB = `NB_BUCKETS;
     localparam HIST = 16;
     localparam GIDX_W = `NB_GRAN_IDX_W;
+    localparam int NOW_NONE = 0;
+    localparam int NOW_WALK = 1;
+    localparam int NOW_LEFT = 2;
+    localparam int NOW_DATA = 3;
 
     // ========================================================================
     // DUT signals
@@ -587,7 +591,8 @@ module tb_load_pipe #(
         x.exp_gran0    = gran_hash(half_pa[0][47:3]);
         x.exp_gran1_en = x.split || (half_pa[0][2:0] + nb > 8);
         x.exp_gran1    = x.split ? gran_hash({half_pa[1][47:6], 3'b000}) :
-                                   gran_hash(half_pa[0][47:3] + 45'd1);        x.exp_pa       = half_pa[0];
+                                   gran_hash(half_pa[0][47:3] + 45'd1);
+        x.exp_pa       = half_pa[0];
         x.exp_pa_hi    = x.split ? half_pa[1] : half_pa[0];
         x.exp_pa_known = !(half_tlb_miss[0] || (x.split && half_tlb_miss[1]));
         x.exp_wake     = `NB_WAKE_NONE;
@@ -648,10 +653,6 @@ module tb_load_pipe #(
     int               h_data_idx  [HIST];
 
     // wake events: rates, and one event planned against the next load
-    localparam int NOW_NONE = 0;
-    localparam int NOW_WALK = 1;
-    localparam int NOW_LEFT = 2;
-    localparam int NOW_DATA = 3;
     int               ev_rate;
     int               sq_head;
     bit [SQ_PTR_W-1:0] head_prev;
