@@ -7,6 +7,7 @@ MUTANT_SCRIPT  := python3 dv/mutants/mutate.py
 MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_SEEDS   := 1 2 3
 MUTANT_TIMEOUT := 120
+MUTANT_EQUIV   := dv/mutants/equiv
 
 MUTANT_IDS     := $(shell awk -F'\t' 'NR > 1 {print $$1}' $(MUTANT_TABLE))
 MUTANT_UNITS   := $(sort $(shell awk -F'\t' 'NR > 1 {sub(/^unit\./, "", $$8); print $$8}' $(MUTANT_TABLE)))
@@ -49,4 +50,10 @@ $(MUTANT_DIR)/%.result:
 	   if [ $$rc -eq 124 ]; then st=TIMEOUT; detail="seed $$seed"; break; fi; \
 	   if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$dir/seed$$seed.log; then st=KILLED; detail="seed $$seed"; break; fi; \
 	 done; \
+	 if [ $$st = SURVIVED ] && [ -f $(MUTANT_EQUIV)/$*.eqy ]; then \
+	   sed -e "s|@GOLD@|$(abspath rtl)|g" -e "s|@GATE@|$(abspath $(MUTANT_DIR))/$*/rtl|g" \
+	     $(MUTANT_EQUIV)/$*.eqy > $$dir/equiv.eqy; \
+	   if (cd $$dir && eqy -f equiv.eqy > equiv.log 2>&1) && grep -q 'DONE (PASS, rc=0)' $$dir/equiv.log; then \
+	     st=EQUIVALENT; detail="proved by eqy"; fi; \
+	 fi; \
 	 echo "$$st $$detail" > $@

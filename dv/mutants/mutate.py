@@ -16,7 +16,7 @@ import sys
 ROOT        = pathlib.Path(__file__).resolve().parents[2]
 README      = ROOT / "dv" / "mutants" / "README.rst"
 MAX_WAIVERS = 2
-PASSING     = ("KILLED", "WAIVED")
+PASSING     = ("KILLED", "WAIVED", "EQUIVALENT")
 
 
 def read_table(path):
