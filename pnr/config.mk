@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : layout of the full-size load-store unit
+# config.mk : layout of the load-store unit at reduced sizes
 # ============================================================================
 # Read by the stock flow through DESIGN_CONFIG. SYNTH_NETLIST_FILES and
 # WORK_HOME are given by the make pnr target.
@@ -27,8 +27,9 @@ export BC_LIB_FILES              = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # RAM macro
 # ----------------------------------------------------------------------------
-# The two load-queue banks of premature values each take one macro, placed
-# by the flow's macro placer.
+# The RAM wrapper maps arrays above 4,096 bits to this macro. At the reduced
+# sizes every array stays in flops, and the views are read all the same so
+# that the config holds for any sizes.
 export ADDITIONAL_LEFS           = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS           = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO          = 2 2

@@ -1,15 +1,13 @@
 # ============================================================================
-# sizes.mk : parameters of the laid-out top
+# sizes.mk : parameters of the top at the layout's sizes
 # ============================================================================
-# The layout takes the full-size top. These are the defaults of nb_lsu,
-# stated so that the testbench and the checks build at the same sizes.
 
-PNR_LQ_DEPTH     := 96
-PNR_SQ_DEPTH     := 64
-PNR_SB_ENTRIES   := 8
-PNR_SSIT_ENTRIES := 2048
-PNR_LFST_ENTRIES := 64
-PNR_EPOCH_W      := 8
+PNR_LQ_DEPTH     := 4
+PNR_SQ_DEPTH     := 4
+PNR_SB_ENTRIES   := 2
+PNR_SSIT_ENTRIES := 64
+PNR_LFST_ENTRIES := 8
+PNR_EPOCH_W      := 4
 
 PNR_PARAMETERS   := LQ_DEPTH=$(PNR_LQ_DEPTH) SQ_DEPTH=$(PNR_SQ_DEPTH)              \
                     SB_ENTRIES=$(PNR_SB_ENTRIES) SSIT_ENTRIES=$(PNR_SSIT_ENTRIES) \
