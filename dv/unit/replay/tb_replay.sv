@@ -313,6 +313,7 @@ module tb_replay;
     // Address check history: SQ head of the last three cycles, and loads
     // that saw the enable change while in the queue
     int          sqh_hist           [        3];
+    int          rd_hist            [        2];
     bit          achk_moved         [int];
     int          last_achk_change;
     bit          prev_achk;
@@ -786,6 +787,20 @@ module tb_replay;
             else if (m_tbl_valid[x] && dut.u_store_window.tbl_bytes_reg[x] !== m_tbl_bytes[x])
                 fail($sformatf("table bytes %0d", x));
         end
+
+        // Lookup of the first window entry. The window is captured two cycles
+        // ahead of its result, so the entry compares its own bytes only when
+        // the read pointer has not moved since then, and whole granules when
+        // it was further back in the window.
+        if (dut.u_store_window.chk_valid[0] && depth_rd < lq_count()) begin
+            int wi = idx_of(rd_flat);
+            bit first = (rd_hist[1] == rd_flat);
+            if (e_valid[wi] && dut.u_store_window.chk_hit[0] !== model_hit(wi, first))
+                fail($sformatf("address check hit %0d of load %0d, expected %0d with %0s", dut.u_store_window.chk_hit[0],
+                               e_id[wi], model_hit(wi, first), first ? "bytes" : "granules"));
+        end
+        rd_hist[1] = rd_hist[0];
+        rd_hist[0] = rd_flat;
 
         // replay cause counters of the load at compare
         if (cnt_replay) begin
@@ -1488,6 +1503,7 @@ module tb_replay;
         drn_line       = '0;
         drn_mask       = '0;
         sqh_hist       = '{0, 0, 0};
+        rd_hist        = '{-1, -1};
         prev_saved     = 0;
     endtask
 
@@ -2317,6 +2333,7 @@ module tb_replay;
         for (int on = 0; on < 2; on++) begin
             // a granule no earlier store wrote
             int fresh = 64 * (30 + on);
+            int straddle = 64 * (34 + on) + 16;
             set_achk(on[0]);
             // stores that write nothing, or bytes of other granules
             check_case('{store_at(base, 8, 0), store_at(base, 8, 0)}, 2, base, 3, 0, "no write", !on[0]);
@@ -2334,6 +2351,16 @@ module tb_replay;
             check_case('{store_at(fresh + 6, 2)}, 1, fresh, 1, 0, "other bytes", !on[0]);
             age_table();
             check_case('{store_at(fresh + 1, 2)}, 1, fresh, 1, 0, "one byte shared", 1'b1);
+            // the byte test also covers the second granule of a load that
+            // crosses a granule or a line
+            age_table();
+            check_case('{store_at(straddle + 12, 4)}, 1, straddle + 4, 3, 0, "second granule other bytes", !on[0]);
+            age_table();
+            check_case('{store_at(straddle + 8, 4)}, 1, straddle + 4, 3, 0, "second granule same bytes", 1'b1);
+            age_table();
+            check_case('{store_at(64 * 37 + 4, 4)}, 1, 64 * 36 + 60, 3, 0, "second line other bytes", !on[0]);
+            age_table();
+            check_case('{store_at(64 * 37, 4)}, 1, 64 * 36 + 60, 3, 0, "second line same bytes", 1'b1);
             // bytes of an older store in the entry are kept while a load may
             // still reach them
             check_case('{store_at(base + 1, 1), store_at(base + 6, 1)}, 2, base, 1, 0, "kept bytes", 1'b1);
