@@ -22,6 +22,7 @@ module tb_replay;
     localparam GN = 1 << GIW;
     localparam MEM_BYTES = 8192;
     localparam LOAD_LINES = 64;
+    localparam ERROR_LIMIT = 100;
 
     // ========================================================================
     // DUT connections
@@ -725,9 +726,12 @@ module tb_replay;
         return (value === unres_sel[id]) || (value === unres_wide[id]);
     endfunction
 
+    // Stop at the error limit, because a fault that breaks a check in every
+    // cycle would otherwise run on to the wall-clock limit
     task automatic fail(string msg);
         errors++;
         $error("cycle %0d: %s", cyc, msg);
+        if (errors >= ERROR_LIMIT) $fatal(1, "FAIL tb_replay: stopped at %0d errors", errors);
     endtask
 
     function automatic logic [127:0] l1d_window(logic [47:0] addr);
