@@ -436,13 +436,15 @@ The LSU depends on five rules, which the testbench L1D asserts.
 ------------------
 
 Every load records, when it executes, a reordered flag (an older LQ entry had not
-executed), an unresolved flag (an older store address had not translated), a
-snoop stamp per line touched (the value of the snoop epoch bucket of that line),
-a fill stamp (the fill epoch) and a replay stamp (the replay epoch). Each
-invalidation increments the bucket of its line, each fill increments the fill
-epoch, and each replay read taken at compare increments the replay epoch. A load completing in
-the other pipe in the same cycle counts as executed. LR, SC, AMO, FENCE,
-FENCE.TSO and IO loads count as not executed until they complete at the head.
+executed), an unresolved flag (an older store address had not translated), a snoop
+stamp per line touched (the value of the snoop epoch bucket of that line), a fill
+stamp (the fill epoch) and a replay stamp (the replay epoch). The snoop epoch is
+kept in 64 buckets, one for each line of the 4 KiB page, and the bucket of a line
+is its address bits 11:6. Each invalidation increments the bucket of its line,
+each fill increments the fill epoch, and each replay read taken at compare
+increments the replay epoch. A load completing in the other pipe in the same cycle
+counts as executed. LR, SC, AMO, FENCE, FENCE.TSO and IO loads count as not
+executed until they complete at the head.
 
 Loads are then checked in program order. The filter is applied at the check,
 after every older load has passed it, and a load counts as reordered also when

@@ -78,8 +78,8 @@ module nb_lsu_replay_filter #(
     // Nothing is counted while in reset
     assign live = !rst;
 
-    // The bucket hash reads page-offset bits only. The upper line bits and
-    // the zero byte offset stay unused.
+    // The bucket is taken from page-offset bits only. The upper line bits
+    // and the zero byte offset stay unused.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`NB_LINE_W-1:0] inv_line_unused;
     wire [          11:0] inv_page_off;

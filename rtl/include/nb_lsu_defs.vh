@@ -24,8 +24,8 @@
 `define NB_MSHR_W          4
 `define NB_SSIT_IDX_W      11
 `define NB_EPOCH_W         8
-`define NB_BUCKET_W        4
-`define NB_BUCKETS         16
+`define NB_BUCKET_W        6
+`define NB_BUCKETS         64
 `define NB_CNT_INC_W       3
 `define NB_WAKE_W          3
 `define NB_FILTER_W        2
@@ -164,8 +164,8 @@
 `define NB_NUM_CNT             20
 
 // ----------------------------------------------------------------------------
-// Snoop bucket of a line, from page-offset bits so the VA gives it at L1
+// Snoop bucket of a line, one per line of the page so the VA gives it at L1
 // ----------------------------------------------------------------------------
-`define NB_BUCKET_OF(a)    ((a[9:6]) ^ {2'b00, a[11:10]})
+`define NB_BUCKET_OF(a)    (a[11:6])
 
 `endif

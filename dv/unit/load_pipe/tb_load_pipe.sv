@@ -12,6 +12,7 @@ module tb_load_pipe #(
     localparam LQ_IDX_W = $clog2(LQ_DEPTH);
     localparam SQ_PTR_W = $clog2(SQ_DEPTH) + 1;
     localparam NB = `NB_BUCKETS;
+    localparam BUCKET_W = `NB_BUCKET_W;
     localparam HIST = 16;
     localparam GIDX_W = `NB_GRAN_IDX_W;
 
@@ -117,8 +118,8 @@ module tb_load_pipe #(
     logic [          10:0] wr_unres_ssit;
     logic [   EPOCH_W-1:0] wr_snoop0;
     logic [   EPOCH_W-1:0] wr_snoop1;
-    logic [           3:0] wr_bucket0;
-    logic [           3:0] wr_bucket1;
+    logic [  BUCKET_W-1:0] wr_bucket0;
+    logic [  BUCKET_W-1:0] wr_bucket1;
     logic [   EPOCH_W-1:0] wr_fill;
     logic [   EPOCH_W-1:0] wr_rpl;
     logic                  wr_wrapped;
@@ -400,8 +401,8 @@ module tb_load_pipe #(
         return idx;
     endfunction
 
-    function automatic bit [3:0] bucket_of(bit [63:0] a);
-        return a[9:6] ^ {2'b00, a[11:10]};
+    function automatic bit [BUCKET_W-1:0] bucket_of(bit [63:0] a);
+        return `NB_BUCKET_OF(a);
     endfunction
 
     // store queue rule for one half
@@ -1144,12 +1145,12 @@ module tb_load_pipe #(
     endtask
 
     task automatic check_result(inst_t x);
-        bit       done;
-        bit       xwrap;
-        int       s1;
-        int       s2;
-        bit [3:0] b0;
-        bit [3:0] b1;
+        bit                done;
+        bit                xwrap;
+        int                s1;
+        int                s2;
+        bit [BUCKET_W-1:0] b0;
+        bit [BUCKET_W-1:0] b1;
         done = x.exp_fault || x.exp_wake == `NB_WAKE_NONE;
         if (wr_valid !== 1'b1 || wr_idx !== x.lq) begin
             error($sformatf("load %h: no entry write", x.tag));

@@ -1725,9 +1725,9 @@ module tb_replay;
     // ------------------------------------------------------------------------
     // Snoop on the bucket of load i, in a bucket that load a does not use
     task automatic snoop_only(int i, int a);
-        if (e_bucket0[i] == e_bucket0[a]) e_bucket0[i] = e_bucket0[a] ^ 4'h1;
+        if (e_bucket0[i] == e_bucket0[a]) e_bucket0[i] = e_bucket0[a] ^ BKW'(1);
         s_ev_inv_valid = 1'b1;
-        s_ev_inv_line  = {36'b0, 2'b00, e_bucket0[i]};
+        s_ev_inv_line  = 42'(e_bucket0[i]);
         step();
     endtask
 
