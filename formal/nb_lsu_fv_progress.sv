@@ -141,8 +141,8 @@ module nb_lsu_fv_progress #(
             win_split[k]                   = split[e];
             win_snoop0[k*EPOCH_W+:EPOCH_W] = snoop0[e];
             win_snoop1[k*EPOCH_W+:EPOCH_W] = snoop1[e];
-            win_bucket0[k*BKT_W+:BKT_W]    = {3'b000, bucket0_bit[e]};
-            win_bucket1[k*BKT_W+:BKT_W]    = {3'b000, bucket1_bit[e]};
+            win_bucket0[k*BKT_W+:BKT_W]    = {{(BKT_W - 1) {1'b0}}, bucket0_bit[e]};
+            win_bucket1[k*BKT_W+:BKT_W]    = {{(BKT_W - 1) {1'b0}}, bucket1_bit[e]};
             win_fill[k*EPOCH_W+:EPOCH_W]   = fill_stamp[e];
             win_rpl[k*EPOCH_W+:EPOCH_W]    = rpl_stamp[e];
         end
@@ -354,8 +354,8 @@ module nb_lsu_fv_progress #(
         for (int i = 0; i < 4; i++) begin
             logic [BKT_W-1:0] b0;
             logic [BKT_W-1:0] b1;
-            b0 = {3'b000, exec_bucket0_bit[i]};
-            b1 = {3'b000, exec_bucket1_bit[i]};
+            b0 = {{(BKT_W - 1) {1'b0}}, exec_bucket0_bit[i]};
+            b1 = {{(BKT_W - 1) {1'b0}}, exec_bucket1_bit[i]};
             if (exec[i] && !done[i]) begin
                 nocheck[i]     <= exec_nocheck[i];
                 reord[i]       <= exec_reord[i];

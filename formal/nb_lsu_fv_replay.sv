@@ -88,8 +88,8 @@ module nb_lsu_fv_replay #(
 
     always_comb begin
         for (int i = 0; i < 4; i++) begin
-            exec_bucket0[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket0_bit[i]};
-            exec_bucket1[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {3'b000, exec_bucket1_bit[i]};
+            exec_bucket0[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {{(BKT_W - 1) {1'b0}}, exec_bucket0_bit[i]};
+            exec_bucket1[i*`NB_BUCKET_W+:`NB_BUCKET_W] = {{(BKT_W - 1) {1'b0}}, exec_bucket1_bit[i]};
         end
     end
 

@@ -539,6 +539,7 @@ module nb_lsu_replay_rule_sva #(
     parameter SQ_IDX_W = $clog2(SQ_DEPTH),
     parameter SQ_PTR_W = SQ_IDX_W + 1,
     parameter SEQ_W    = 16,
+    parameter BKT_W    = `NB_BUCKET_W,
     parameter BOUND    = 11
 ) (
     input logic                  clk,
@@ -550,8 +551,8 @@ module nb_lsu_replay_rule_sva #(
     input logic [           1:0] wr_valid,
     input logic [2*LQ_IDX_W-1:0] wr_idx,
     input logic [           1:0] wr_split,
-    input logic [           7:0] wr_bucket0,
-    input logic [           7:0] wr_bucket1,
+    input logic [   2*BKT_W-1:0] wr_bucket0,
+    input logic [   2*BKT_W-1:0] wr_bucket1,
     input logic [  LQ_PTR_W-1:0] head_ptr,
     input logic [  LQ_PTR_W-1:0] tail_ptr,
     input logic [  LQ_PTR_W-1:0] rpl_ptr,
@@ -614,8 +615,8 @@ module nb_lsu_replay_rule_sva #(
     logic [LQ_DEPTH-1:0] got_hi;
     logic [LQ_DEPTH-1:0] missed;
     logic [LQ_DEPTH-1:0] split;
-    logic [         3:0] bucket0     [0:LQ_DEPTH-1];
-    logic [         3:0] bucket1     [0:LQ_DEPTH-1];
+    logic [   BKT_W-1:0] bucket0     [0:LQ_DEPTH-1];
+    logic [   BKT_W-1:0] bucket1     [0:LQ_DEPTH-1];
     logic [SQ_PTR_W-1:0] seen_sq_pos [0:LQ_DEPTH-1];
 
     logic [         1:0] req_pipe;
@@ -626,7 +627,7 @@ module nb_lsu_replay_rule_sva #(
     logic [LQ_DEPTH-1:0] older;
     logic [LQ_DEPTH-1:0] taken_older;
     logic [         3:0] pass_need;
-    logic [         3:0] inv_bucket;
+    logic [   BKT_W-1:0] inv_bucket;
     logic [        11:0] inv_page_off;
 
     function automatic int depth_of(int idx);
@@ -683,10 +684,10 @@ module nb_lsu_replay_rule_sva #(
                 if (wr_valid[p] && (wr_idx[p*LQ_IDX_W+:LQ_IDX_W] == i)) begin
                     written    = 1'b1;
                     split[i]   <= wr_split[p];
-                    bucket0[i] <= wr_bucket0[p*4+:4];
-                    bucket1[i] <= wr_bucket1[p*4+:4];
-                    snoop_now  = inv_valid && ((inv_bucket == wr_bucket0[p*4+:4]) ||
-                                               (wr_split[p] && (inv_bucket == wr_bucket1[p*4+:4])));
+                    bucket0[i] <= wr_bucket0[p*BKT_W+:BKT_W];
+                    bucket1[i] <= wr_bucket1[p*BKT_W+:BKT_W];
+                    snoop_now  = inv_valid && ((inv_bucket == wr_bucket0[p*BKT_W+:BKT_W]) ||
+                                               (wr_split[p] && (inv_bucket == wr_bucket1[p*BKT_W+:BKT_W])));
                 end
             end
             credit = req_pipe[1] && !req_void_pipe[1] && !younger[i] && resp_valid &&
@@ -1040,6 +1041,7 @@ module nb_lsu_progress_sva #(
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     parameter SQ_PTR_W = 7,
     parameter EPOCH_W  = 8,
+    parameter BKT_W    = `NB_BUCKET_W,
     // load record fields as the replay stages carry them
     parameter F_SPLIT  = 2 * `NB_SSIT_IDX_W + 2 * `NB_BUCKET_W + 3,
     parameter F_TAG    = F_SPLIT + 2 + `NB_SIZE_W + 3
@@ -1094,11 +1096,11 @@ module nb_lsu_progress_sva #(
     input logic [                   3:0] win_wrapped,
     input logic [         4*EPOCH_W-1:0] win_snoop0,
     input logic [         4*EPOCH_W-1:0] win_snoop1,
-    input logic [                  15:0] win_bucket0,
-    input logic [                  15:0] win_bucket1,
+    input logic [           4*BKT_W-1:0] win_bucket0,
+    input logic [           4*BKT_W-1:0] win_bucket1,
     input logic [         4*EPOCH_W-1:0] win_fill,
     input logic [         4*EPOCH_W-1:0] win_rpl,
-    input logic [        16*EPOCH_W-1:0] snoop_epochs,
+    input logic [`NB_BUCKETS*EPOCH_W-1:0] snoop_epochs,
     input logic [           EPOCH_W-1:0] fill_epoch,
     input logic [           EPOCH_W-1:0] rpl_epoch
 );
@@ -1245,9 +1247,9 @@ module nb_lsu_progress_sva #(
         stamps_ok = 1'b1;
         for (int k = 0; k < 4; k++) begin
             if (win_valid[k] && win_done[k] && !win_nocheck[k] && !win_wrapped[k]) begin
-                if (win_snoop0[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket0[k*4+:4]*EPOCH_W+:EPOCH_W])
+                if (win_snoop0[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket0[k*BKT_W+:BKT_W]*EPOCH_W+:EPOCH_W])
                     stamps_ok = 1'b0;
-                if (win_snoop1[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket1[k*4+:4]*EPOCH_W+:EPOCH_W])
+                if (win_snoop1[k*EPOCH_W+:EPOCH_W] > snoop_epochs[win_bucket1[k*BKT_W+:BKT_W]*EPOCH_W+:EPOCH_W])
                     stamps_ok = 1'b0;
                 if (win_fill[k*EPOCH_W+:EPOCH_W] > fill_epoch)
                     stamps_ok = 1'b0;
