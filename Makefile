@@ -52,7 +52,7 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
               head_reservation.tso.124
 
 # Top-level tests listed as known issues, kept out of the coverage runs until they pass
-TOP_OPEN_TESTS := mp_target.rvwmo.47
+TOP_OPEN_TESTS :=
 
 # Program traces through the LSU, then the replay-rate target on each program
 PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \
@@ -70,7 +70,7 @@ PROG_RATE_TESTS += copy_align.rvwmo.211 copy_align.rvwmo.212 copy_align.rvwmo.21
 # Two harts: random traffic under each filter, the replay-rate target, and every litmus shape
 # at the simulation's own count of runs
 TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all.rvwmo.44 \
-              mp_random.rvwmo.45 mp_random.tso.46 \
+              mp_random.rvwmo.45 mp_random.tso.46 mp_target.rvwmo.47 \
               litmus_mp.rvwmo.50 litmus_mp.tso.51 litmus_sb.rvwmo.52 litmus_sb.tso.53 \
               litmus_lb.rvwmo.54 litmus_lb.tso.55 litmus_corr.rvwmo.56 litmus_corr.tso.57 \
               litmus_2+2w.rvwmo.58 litmus_2+2w.tso.59 litmus_iriw.rvwmo.60 litmus_iriw.tso.61

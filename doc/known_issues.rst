@@ -65,12 +65,6 @@ known. Each one measures a requirement that the design does not meet yet.
      - 219.7 per thousand (other seeds 184 to 278 in earlier runs). The ring-slot store takes
        its address from a just-loaded index through a multiply, and the next
        load of the index issues ahead of it.
-   * - KT-4
-     - ``top.mp_target.rvwmo.47``
-     - Two-hart traffic with one invalidation per 50 cycles replays 47.3% of
-       committed loads (target at most 25%) with age-ordered issue. About a
-       fifth of load issues go ahead of an older store whose address is not
-       issued yet, mostly because the store-address port is behind.
 
 The replay-rate misses share one cause. The no-unresolved-store filter replays
 every load that passed an unresolved older store, whatever the store's address
