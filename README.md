@@ -79,7 +79,7 @@ targets are the requirements' figures.
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
 | Replays, ISA-simulator programs with no invalidations, per thousand committed loads | memmove 234.3, list_walk 91.8, producer_consumer 219.7, store_loop 35.9, atomic_counter 40.6 | at most 50, `make test` (`prog_rate.*`) |
-| Replays under two-hart traffic with one invalidation per 50 cycles | 14.1% of committed loads (141.5 per thousand, 5.7 for an unresolved store, 135.8 for an epoch) | at most 25%, `make test TEST=mp_target SEED=47` |
+| Replays under two-hart traffic with one invalidation per 50 cycles | 17.0% of committed loads (170.2 per thousand, 10.4 for an unresolved store, 159.8 for an epoch) | at most 25%, `make test TEST=mp_target SEED=47` |
 | Replay-port use under the replay-all filter, always-hitting loads | replay reads in 100.0% of steady cycles, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
 | Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome | `make test LITMUS=mp MODE=tso` |
 | Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
