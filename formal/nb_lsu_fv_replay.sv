@@ -161,6 +161,7 @@ module nb_lsu_fv_replay #(
     logic [           3:0] danger_out;
     logic [           3:0] danger_out_gran;
     logic [           3:0] danger_out_seen;
+    logic [           3:0] danger_out_gran_hi;
     logic [GRAN_IDX_W-1:0] danger_out_idx [0:3];
     logic [           3:0] sq_resolved;
     logic [           3:0] srch_go;
@@ -456,6 +457,11 @@ module nb_lsu_fv_replay #(
 
     function automatic logic [8:0] last_byte(input logic [7:0] addr, input logic [1:0] sz);
         return {1'b0, addr} + ((9'd1 << sz) - 9'd1);
+    endfunction
+
+    // bytes of a load from the start of its first granule
+    function automatic logic [15:0] load_bytes(input logic [7:0] addr, input logic [1:0] sz);
+        return ((16'd1 << (5'd1 << sz)) - 16'd1) << addr[2:0];
     endfunction
 
     function automatic logic overlaps(input logic [8:0] a_first, input logic [8:0] a_last,
@@ -821,6 +827,7 @@ module nb_lsu_fv_replay #(
                     danger_left[i][sq_head_idx] <= 1'b0;
                     danger_out_seen[i]          <= 1'b1;
                     danger_out_idx[i]           <= danger_out_gran[i] ? gran1_idx[i] : gran0_idx[i];
+                    danger_out_gran_hi[i]       <= danger_out_gran[i];
                 end
                 snoop_seen[i] <= snoop_seen[i] ||
                                  (inv_valid && ((inv_bucket == bucket0[i]) ||
@@ -1171,6 +1178,10 @@ module nb_lsu_fv_replay #(
     logic             danger_ok;
     logic             table_ok;
     logic [GRAN_IDX_W-1:0] head_gran_idx;
+    logic [           7:0] head_first_bytes;
+
+    // bytes of a split store's first pass, all in the last granule of its line
+    assign head_first_bytes = 8'hff << head_first[2:0];
 
     nb_lsu_gran_hash #(
         .IDX_W(GRAN_IDX_W)
@@ -1214,7 +1225,9 @@ module nb_lsu_fv_replay #(
 
         // the first pass of a split store has written its granule
         if (drain_second && !(u_replay.u_store_window.tbl_valid_reg[head_gran_idx] &&
-                              (u_replay.u_store_window.tbl_num_reg[head_gran_idx] == seq))) table_ok = 1'b0;
+                              (u_replay.u_store_window.tbl_num_reg[head_gran_idx] == seq) &&
+                              ((u_replay.u_store_window.tbl_bytes_reg[head_gran_idx] & head_first_bytes) ==
+                               head_first_bytes))) table_ok = 1'b0;
         for (int q = 0; q < 4; q++) begin
             if (sq_fence[q] && !sq_resolved[q] && (PTR_W'(IDX_W'(q - sq_head_idx)) < sq_used)) numbers_ok = 1'b0;
         end
@@ -1242,7 +1255,8 @@ module nb_lsu_fv_replay #(
                     if (danger_left[i][q] &&
                         ((offset >= depth) || (depth - offset > bound[i]) || sq_fence[q] ||
                          !overlaps({1'b0, sq_addr[q]}, last_byte(sq_addr[q], sq_size[q]),
-                                   gran_first, gran_first + 9'd7) ||
+                                   (gran_first > first) ? gran_first : first,
+                                   (gran_first + 9'd7 < last) ? gran_first + 9'd7 : last) ||
                          (danger_gran[i][q] && !gran1_en[i]))) danger_ok = 1'b0;
                 end
                 if (danger[i] && !unres[i]) danger_ok = 1'b0;
@@ -1250,12 +1264,17 @@ module nb_lsu_fv_replay #(
                 if (pa[i][PA_W-1:8] != '0) danger_ok = 1'b0;
                 if (danger[i] && !danger_out_seen[i] && (danger_left[i] == 4'b0000)) danger_ok = 1'b0;
                 if ((danger_out_seen[i] || (danger_left[i] != 4'b0000)) && !danger[i]) danger_ok = 1'b0;
-                if (danger_out_seen[i] && (idx != gran0_idx[i]) && !(gran1_en[i] && (idx == gran1_idx[i])))
+                if (danger_out_seen[i] && (danger_out_gran_hi[i] ? !(gran1_en[i] && (idx == gran1_idx[i])) :
+                                                                    (idx != gran0_idx[i])))
                     danger_ok = 1'b0;
 
                 // the granule of a dangerous store that left holds a number
                 // inside the load's bound until a wrap marks the load
                 if (danger_out_seen[i] && (depth >= bound[i])) danger_ok = 1'b0;
+                if (danger_out_seen[i] && !wrapped[i] &&
+                    !(|(u_replay.u_store_window.tbl_bytes_reg[idx] &
+                        (danger_out_gran_hi[i] ? load_bytes(pa[i][7:0], size[i]) >> 8 :
+                                                 load_bytes(pa[i][7:0], size[i]))))) table_ok = 1'b0;
                 if (danger_out_seen[i] && !wrapped[i] &&
                     !(u_replay.u_store_window.tbl_valid_reg[idx] && (distance != '0) &&
                       (SEQ_W'(distance) <= SEQ_W'(bound[i])) && (distance <= SEQ_W'(4)))) table_ok = 1'b0;
@@ -1271,7 +1290,9 @@ module nb_lsu_fv_replay #(
                  (u_replay.u_store_window.cap_bound_reg[x*PTR_W+:PTR_W] != bound[e]) ||
                  (u_replay.u_store_window.cap_gran0_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran0_idx[e]) ||
                  (u_replay.u_store_window.cap_gran1_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran1_idx[e]) ||
-                 (u_replay.u_store_window.cap_gran1_en_reg[x] != gran1_en[e]))) capture_ok = 1'b0;
+                 (u_replay.u_store_window.cap_gran1_en_reg[x] != gran1_en[e]) ||
+                 ((x == 0) && (u_replay.u_store_window.cap_bytes_reg != load_bytes(pa[e][7:0], size[e])))))
+                capture_ok = 1'b0;
             e = IDX_W'(look_ptr + x);
             if (look_valid[x] && in_queue[e] && done[e]) begin
                 if (sq_head != sq_pos[e]) look_ok = 1'b0;
