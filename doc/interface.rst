@@ -753,10 +753,12 @@ entry or port in the same cycle, or the order in which they are seen.
 ========
 
 Reset is synchronous and active-high, and the block has a single clock domain, so a
-reset always resets the whole block. While ``rst`` is high every valid bit, pointer
-and state machine is cleared, every ready output and free count is low, no request
-is driven on any port and every result port is idle. No port accepts a transfer
-while ``rst`` is high. In the first cycle after reset the ready outputs and free
+reset always resets the whole block. The outputs are driven from registers, so
+they follow ``rst`` from the first clock edge at which it is sampled high. From
+the cycle after that edge until reset ends, every valid bit, pointer and state
+machine is clear, every ready output and free count is low, no request is driven
+on any port and every result port is idle. No port accepts a transfer in any
+cycle in which ``rst`` is high. In the first cycle after reset the ready outputs and free
 counts are still low, and they rise from the second cycle. RAM contents are not
 reset, and nothing depends on their initial values. APB ``pready`` is low during
 reset. The mode returns to RVWMO, the filter to its default and every counter to

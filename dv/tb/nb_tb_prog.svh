@@ -465,8 +465,8 @@ class nb_tb_gen;
     return store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS;
   endfunction
 
-  // Either half of a line-crossing access may be the one reported, with the address of the
-  // access or of that half
+  // The low half of a line-crossing access is listed first, and the fault is that of the
+  // first faulting half in that order
   function void expect_fault(nb_tb_op op);
     bit [`NB_PA_W-1:0] paddr;
     bit                io;
