@@ -436,13 +436,15 @@ The LSU depends on five rules, which the testbench L1D asserts.
 ------------------
 
 Every load records, when it executes, a reordered flag (an older LQ entry had not
-executed), an unresolved flag (an older store address had not translated), a
-snoop stamp per line touched (the value of the snoop epoch bucket of that line),
-a fill stamp (the fill epoch) and a replay stamp (the replay epoch). Each
-invalidation increments the bucket of its line, each fill increments the fill
-epoch, and each replay read taken at compare increments the replay epoch. A load completing in
-the other pipe in the same cycle counts as executed. LR, SC, AMO, FENCE,
-FENCE.TSO and IO loads count as not executed until they complete at the head.
+executed), an unresolved flag (an older store address had not translated), a snoop
+stamp per line touched (the value of the snoop epoch bucket of that line), a fill
+stamp (the fill epoch) and a replay stamp (the replay epoch). The snoop epoch is
+kept in 64 buckets, one for each line of the 4 KiB page, and the bucket of a line
+is its address bits 11:6. Each invalidation increments the bucket of its line,
+each fill increments the fill epoch, and each replay read taken at compare
+increments the replay epoch. A load completing in the other pipe in the same cycle
+counts as executed. LR, SC, AMO, FENCE, FENCE.TSO and IO loads count as not
+executed until they complete at the head.
 
 Loads are then checked in program order. The filter is applied at the check,
 after every older load has passed it, and a load counts as reordered also when
@@ -751,10 +753,12 @@ entry or port in the same cycle, or the order in which they are seen.
 ========
 
 Reset is synchronous and active-high, and the block has a single clock domain, so a
-reset always resets the whole block. While ``rst`` is high every valid bit, pointer
-and state machine is cleared, every ready output and free count is low, no request
-is driven on any port and every result port is idle. No port accepts a transfer
-while ``rst`` is high. In the first cycle after reset the ready outputs and free
+reset always resets the whole block. The outputs are driven from registers, so
+they follow ``rst`` from the first clock edge at which it is sampled high. From
+the cycle after that edge until reset ends, every valid bit, pointer and state
+machine is clear, every ready output and free count is low, no request is driven
+on any port and every result port is idle. No port accepts a transfer in any
+cycle in which ``rst`` is high. In the first cycle after reset the ready outputs and free
 counts are still low, and they rise from the second cycle. RAM contents are not
 reset, and nothing depends on their initial values. APB ``pready`` is low during
 reset. The mode returns to RVWMO, the filter to its default and every counter to
