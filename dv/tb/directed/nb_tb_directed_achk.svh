@@ -239,12 +239,17 @@ class nb_tb_achk_same_granule extends nb_tb_achk_base;
     end
   endfunction
 
+  // Only a load first in the check window compares bytes, and the loads of a group share
+  // their SQ position, so at most the oldest of each group passes on its bytes
   virtual function void expectations();
-    for (int p = 0; p < PHASES; p++) begin
-      expect_exact(p, `NB_CNT_REPLAY_UNRES, GROUPS * LOADS);
-      expect_exact(p, `NB_CNT_SQUASH_UNRES, 0);
-    end
-    expect_exact(1, `NB_CNT_CHECK_SAVED, 0);
+    for (int p = 0; p < PHASES; p++) expect_exact(p, `NB_CNT_SQUASH_UNRES, 0);
+    expect_exact(0, `NB_CNT_REPLAY_UNRES, GROUPS * LOADS);
+    expect_count(1, `NB_CNT_REPLAY_UNRES, GROUPS * (LOADS - 1), GROUPS * LOADS);
+    expect_count(1, `NB_CNT_CHECK_SAVED, 0, GROUPS);
+    if (phase_count[1][`NB_CNT_REPLAY_UNRES] + phase_count[1][`NB_CNT_CHECK_SAVED] != GROUPS * LOADS)
+      nb_tb_fail($sformatf("achk_same_granule, check on: %0d replays and %0d saves of %0d flagged loads",
+                           phase_count[1][`NB_CNT_REPLAY_UNRES],
+                           phase_count[1][`NB_CNT_CHECK_SAVED], GROUPS * LOADS));
   endfunction
 
 endclass
