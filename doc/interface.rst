@@ -16,6 +16,16 @@ searched by a store address or by a snoop address.
 The block has one clock (``clk``) and one synchronous, active-high reset
 (``rst``). Every port is sampled on the rising edge of ``clk``. A cycle number in
 this document counts clock edges from the cycle in which a request is presented.
+The clock and reset ports are listed in the following table.
+
+.. table:: Clock and reset
+
+   ===========  =====  ====  ==================================================
+   Signal       Dir    Bits  Description
+   ===========  =====  ====  ==================================================
+   ``clk``      in     1     Core clock, rising edge
+   ``rst``      in     1     Synchronous reset, active high (section 8)
+   ===========  =====  ====  ==================================================
 
 The block ends at four interfaces, each modelled by the testbench: the core and
 ROB, three DTLB ports, the L1D, and the APB register port.
@@ -39,6 +49,12 @@ power of two.
    ``LFST_ENTRIES``  64       Last-fetched store table entries
    ``EPOCH_W``       8        Width of each snoop, fill and replay epoch counter
    ================  =======  ===============================================
+
+The top also declares ``LQ_IDX_W`` and ``SQ_IDX_W``, which default to
+``ceil(log2(LQ_DEPTH))`` and ``ceil(log2(SQ_DEPTH))`` (7 and 6), and the
+pointer widths ``LQ_PTR_W`` and ``SQ_PTR_W``, one bit wider. They size the index
+ports, and the units derive their own copies from the depths, so they must not
+be overridden. The port tables give widths at the default sizes.
 
 1.2 Encodings
 -------------
@@ -227,7 +243,9 @@ both an LQ and an SQ entry (SC, AMO, FENCE.TSO) must lie within both. A load is
 commit-ready once it has passed the in-order check (section 5). A store is
 commit-ready once its address has translated in every half and its data has
 arrived. A head op is commit-ready once it has completed. A faulting op is
-commit-ready, and the ROB takes the trap when it reaches commit.
+commit-ready, and the ROB takes the trap when it reaches commit. Both counts read
+zero during reset, in the first cycle after reset and in the cycle after any
+cycle with ``s_flush_valid``.
 
 The oldest-fault register keeps the faulting op with the smallest age. It is
 cleared when a flush removes that op or when that op commits. For a line-crossing
@@ -625,10 +643,10 @@ load's bound and its bytes in the mask, and no younger store can leave before
 the load commits. Granules that share a table entry, bytes merged from older
 stores, and whole-granule tests only cost replays.
 
-ACHK is read at the decision, like the filter code, and a write takes effect at
-once. This is safe because the counter, the table and every load's bound and
-granules are maintained whatever the bit, so a load decided just after the bit
-is set meets a complete table. A load already decided, or already in the replay
+ACHK is read at the decision, like the filter code, and a write takes effect in
+the cycle after its APB access phase. This is safe because the counter, the
+table and every load's bound and granules are maintained whatever the bit, so a
+load decided just after the bit is set meets a complete table. A load already decided, or already in the replay
 pipeline, completes under the setting of its decision.
 
 The check adds three counters to the register description. Their rules are
@@ -753,7 +771,10 @@ entry or port in the same cycle, or the order in which they are seen.
 ========
 
 Reset is synchronous and active-high, and the block has a single clock domain, so a
-reset always resets the whole block. The outputs are driven from registers, so
+reset always resets the whole block. The load port ready outputs, the load
+pipes' DTLB, L1D, wakeup, writeback and cancel outputs, the free counts, the
+commit-ready counts and APB ``pready`` are gated by ``rst``, so they are low in
+every cycle in which it is high. The other outputs are driven from registers, so
 they follow ``rst`` from the first clock edge at which it is sampled high. From
 the cycle after that edge until reset ends, every valid bit, pointer and state
 machine is clear, every ready output and free count is low, no request is driven
