@@ -37,7 +37,25 @@ The registers are listed in the following table.
 3. Fields
 =========
 
-3.1 MODE
+3.1 ID
+------
+
+The ID register identifies the block and its release. Its fields are listed in
+the following table.
+
+.. table:: ID fields
+
+   =====  =======  ======  ======  ==========================================================
+   Bit    Name     Access  Reset   Description
+   =====  =======  ======  ======  ==========================================================
+   31:16  BLOCK    RO      0x4E42  Block code, ASCII "NB"
+   15:8   MAJOR    RO      0x01    Major version
+   7:0    MINOR    RO      0x00    Minor version
+   =====  =======  ======  ======  ==========================================================
+
+The reset value 0x4E420100 reads as release 1.0.
+
+3.2 MODE
 --------
 
 The MODE register holds the requested mode and shows the mode in force. Its
@@ -59,7 +77,7 @@ buffer drain. In the first cycle in which all three are empty, ACTIVE takes the
 value of REQ and PENDING clears, so allocation resumes in the next cycle. A write
 of REQ equal to the mode in force clears PENDING and cancels a pending change.
 
-3.2 FILTER
+3.3 FILTER
 ----------
 
 The FILTER register selects the replay filter and enables the address check of
@@ -74,7 +92,7 @@ the unresolved flag. Its fields are listed in the following table.
    2      ACHK    RW      0      Address check enable
    =====  ======  ======  =====  ==========================================================
 
-A write takes effect in the next cycle. This is safe because every flag, stamp,
+A write takes effect in the cycle after its access phase. This is safe because every flag, stamp,
 bound and granule table entry is recorded whatever the setting, and each load
 is decided with the setting in force at its decision. The interface
 specification (section 5.4) gives the rule of the address check. The filter
@@ -91,7 +109,7 @@ codes are listed in the following table.
    3     Replay-all
    ====  ====================================================
 
-3.3 PRED_CTRL and PRED_CLEAR
+3.4 PRED_CTRL and PRED_CLEAR
 ----------------------------
 
 PRED_CTRL bit 0 enables the store-set predictor. While it is clear, no load is
@@ -103,7 +121,7 @@ cycle, which takes 512 cycles. Predictions made during a sweep remain hints. A
 value of 0 stops the periodic clear. A sweep also runs after reset, because the
 table contents are not reset, and no prediction is made until it has finished.
 
-3.4 CNT_CTRL
+3.5 CNT_CTRL
 ------------
 
 Writing 1 to bit 0 clears every event counter. A clear wins over an increment
@@ -113,7 +131,7 @@ in the same cycle. The register reads as zero.
 =================
 
 Each counter is a 32-bit read-only register that wraps, and it can advance by up
-to seven in one cycle. Reset and CNT_CTRL clear it. The counters are listed in
+to four in one cycle. Reset and CNT_CTRL clear it. The counters are listed in
 the following table.
 
 .. table:: Event counters
