@@ -41,7 +41,7 @@ structure is searched by a store address or a snoop address. The memory model
 | `make test` | Unit and top-level regression on fixed seeds, with the target measurements |
 | `make test MODE=tso SEED=17` | One constrained-random run of two harts, checked by the constraint graph |
 | `make test LITMUS=sb MODE=rvwmo` | One litmus shape (`mp`, `sb`, `lb`, `corr`, `2+2w`, `iriw`) run 10,000 times (`ITER=`), with its outcome histogram |
-| `make test PROG=sw/memmove.S` | Build a test program, run it on the ISA simulator, and feed its memory stream through the LSU in random issue order |
+| `make test PROG=sw/memmove.S` | Build a test program, run it on the ISA simulator, and feed its memory stream through the LSU with random operand timing, oldest ready op first (`TEST=prog` issues in fully random order) |
 | `make test TEST=<name> MODE=<mode> SEED=<n>` | Any named test of the regression |
 | `make lint` | Verilator and slang on the shipped builds |
 | `make elab` | Elaboration check for latches, loops and undriven nets |
@@ -52,6 +52,7 @@ structure is searched by a store address or a snoop address. The memory model
 | `make synth` | Synthesis of the full-size design at 360 MHz |
 | `make pnr` | Layout of the whole block at reduced sizes, with sign-off checks (outside CI) |
 | `make progs` | Build the test programs and check their traces |
+| `make tool-versions` | Print the versions of the simulator and the synthesis, layout and equivalence tools |
 
 Test programs are kept in `dv/tests/cases/`, and `PROG=` finds a program there
 by its name when the path given does not exist. Every run prints replays per
