@@ -298,8 +298,10 @@ module nb_lsu_sq_address_pipe #(
         end
     end
 
-    assign s_sta_ready = sta_ready_reg;
-    assign s_std_ready = std_ready_reg;
+    // Ready falls in the first reset cycle too, so no transfer is taken while
+    // the queue behind the port is being reset
+    assign s_sta_ready = sta_ready_reg & ~rst;
+    assign s_std_ready = std_ready_reg & ~rst;
 
     // ========================================================================
     // Store-address pipe, S1: DTLB request and VA write

@@ -248,6 +248,12 @@ module nb_lsu_port_chk #(
   a_apb_idle_in_reset :
   assert property (rst ##1 rst |-> !s_apb_pready);
 
+  // No port takes a transfer in any reset cycle, the first one included
+  a_no_accept_in_reset :
+  assert property (rst |-> !(s_ld0_ready || s_ld1_ready || s_sta_ready || s_std_ready ||
+                             (s_alloc_lq_free != '0) || (s_alloc_sq_free != '0) ||
+                             s_apb_pready));
+
   // ========================================================================
   // Allocation and commit
   // ========================================================================
