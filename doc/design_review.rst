@@ -246,7 +246,7 @@ place, and the rows name what it showed.
      - ``fence.tso; sd a,0(x5); sd b,0(x6)`` with x6 late and equal to x5, and ``ld 0(x5)`` forwarding a from the first store. If FENCE.TSO took no number, the late store would leave with a number below the load's bound, and the load would commit a instead of b.
      - Data corruption
      - The sequence counter advances for every SQ entry that leaves, FENCE.TSO included. FENCE.TSO writes no granule.
-     - ``top.achk_dr15.rvwmo.141`` and ``top.achk_dr15.tso.142``. Model ``lsu_pipe`` (numbering property with FENCE.TSO at every position). The model shows that with the bound held as a distance, a counter that skips FENCE.TSO only widens the window, so the directed test cannot fail on that fault alone. Only a numbering property can show it, and ``make formal`` does not yet prove one with the check on (DR-17).
+     - ``top.achk_dr15.rvwmo.141`` and ``top.achk_dr15.tso.142``. Model ``lsu_pipe`` (numbering property with FENCE.TSO at every position). The model shows that with the bound held as a distance, a counter that skips FENCE.TSO only widens the window, so the directed test cannot fail on that fault alone. Only a numbering property can show it: ``make formal`` (job ``replay_check``) proves the numbering invariant with FENCE.TSO entries in the harness, and its simulation twin ``a_store_number`` runs in every top-level test.
    * - DR-16
      - Split ``ld`` at X+60: the first half bypasses an unresolved ``sw`` to X+60, and the second half forwards from a ``sw`` to X+64 with a later bound. Keeping the second half's bound and flag leaves the first store's bytes unchecked.
      - Data corruption
@@ -256,12 +256,12 @@ place, and the rows name what it showed.
      - The proof with the check on, as first worded, was too strong (a store older than the forwarding store need not cause a replay) and too weak (it kept the reordered condition, so in-order loads were unchecked), and a check that is on at reset breaks the requirements' property as worded.
      - Unsound proof
      - The check is off at reset. With it off, the property as worded. With it on, the property over every load bounded by the forwarding store, plus the numbering invariant, with FENCE.TSO and split accesses in the harness.
-     - Not covered. ``make formal`` checks the replay rule as worded, without the address check, to depth 12 only (known issue NB-1). The property with the check on and the numbering invariant are not yet written.
+     - ``make formal``: job ``replay`` proves the rule as worded with the check off, and job ``replay_check`` proves the checked rule over every load and the numbering invariant with the check bit free in every cycle, both by k-induction at four-entry queues, with FENCE.TSO and split accesses in the harness. Their simulation twins (``a_replay_before_pass``, ``a_replay_checked_before_pass``, ``a_store_number``) run in every top-level test.
    * - DR-18
      - A copy with dst = src + 0x1080 puts store i-16 and load i on one page offset, so a hash of page-offset bits sends every flagged load to a hit, whatever the table size.
      - Target missed
      - The hash takes the whole physical granule address. The bound is the later of the store after the forwarding store and the oldest older unresolved store.
-     - ``prog_rate.copy_align.rvwmo.211``, ``prog_rate.copy_align.rvwmo.212``, ``prog_rate.copy_align.rvwmo.213``, ``prog_rate.copy_align.rvwmo.214``, ``prog_rate.copy_align.rvwmo.215`` and ``prog_rate.copy_align.rvwmo.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only). ``prog_rate.copy_align.rvwmo.211`` fails with 53.0 replays per thousand committed loads and is not yet listed in the known issues.
+     - ``prog_rate.copy_align.rvwmo.211``, ``prog_rate.copy_align.rvwmo.212``, ``prog_rate.copy_align.rvwmo.213``, ``prog_rate.copy_align.rvwmo.214``, ``prog_rate.copy_align.rvwmo.215`` and ``prog_rate.copy_align.rvwmo.216`` (source and destination alignments and distance drawn per seed, replays per thousand committed loads against the target of 50), and ``prog.copy_align.rvwmo.201``, ``prog.copy_align.tso.202``, ``prog.copy_align.rvwmo.203``, ``prog.copy_align.tso.204``, ``prog.copy_align.rvwmo.205`` and ``prog.copy_align.tso.206`` (values only). All six rate runs meet the target since the table keeps the bytes written (``prog_rate.copy_align.rvwmo.211`` measured 53.0 with whole granules).
    * - DR-19
      - A split ``sd`` at X+60 and a younger ``lw`` at X+64 issue together. The load's L2 search meets the store's first pass in S2 and counts the store as resolved, so the load reads stale bytes with its unresolved flag clear.
      - Data corruption
@@ -290,9 +290,9 @@ noted without a case.
      - ``sw Y`` (address late), ``sd X+60`` across a line, FENCE.TSO, then ``lw Y``. If the counter advanced on each drain pass of the split store, the first store's number would lie four below the counter at the check while the load's bound distance is three, and the load would pass with stale bytes.
      - Data corruption
      - The counter advances once per SQ entry, and both drain passes of a split store write the same number.
-     - Model ``lsu_pipe``. No directed test yet.
+     - Model ``lsu_pipe``. ``make formal`` job ``replay_check`` (numbering invariant, split stores in the harness) and its simulation twin ``a_store_number`` in every top-level test. No directed test.
    * - MF-7
      - Two stores to X+16, then ``sd X+4`` with a late address, and ``ld X+4`` across two granules. A flagged load decided at the ordering pointer, while the late store is still in the SQ, finds no table entry and passes with stale bytes.
      - Data corruption
      - A flagged load is decided only once every older SQ entry has left, and until then it neither passes nor replays.
-     - Model ``lsu_pipe``. No directed test yet.
+     - Model ``lsu_pipe``. ``make formal`` job ``replay_check`` (checked rule), ``unit.replay`` (the undecided wait), and ``top.achk_same_granule.rvwmo.149`` and ``.tso.150``. No directed test of this exact sequence.
