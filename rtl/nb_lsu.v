@@ -223,7 +223,7 @@ module nb_lsu #(
     wire [3:0]                   sq_cmt_valid;
     wire [2:0]                   lq_ready_n;
     wire [2:0]                   sq_ready_n;
-    wire [LQ_PTR_W-1:0]          rpl_ptr;
+    wire [LQ_PTR_W-1:0]          win_ptr;
     wire                         sq_drain;
     wire                         lq_empty;
     wire                         sq_empty;
@@ -819,7 +819,7 @@ module nb_lsu #(
         .flush_keep     (lq_flush_keep),
         .head_tags      (lq_head_tags),
         .head_valid     (lq_head_valid),
-        .chk_ptr        (rpl_ptr),
+        .chk_ptr        (win_ptr),
         // The replay unit counts commit-ready loads from its own check
         // pointer, which trails the window pointer given here.
         /* verilator lint_off PINCONNECTEMPTY */
@@ -1057,7 +1057,12 @@ module nb_lsu #(
         .commit_n            (lq_commit_n),
         .flush_valid         (s_flush_valid),
         .flush_tag           (s_flush_tag),
-        .rpl_ptr             (rpl_ptr),
+        // The load queue reads its window at win_ptr, and rpl_ptr is kept for
+        // the testbench and the bound checkers.
+        /* verilator lint_off PINCONNECTEMPTY */
+        .rpl_ptr             (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .win_ptr             (win_ptr),
         .ready_n             (lq_ready_n),
         .win_valid           (win_valid),
         .win_done            (win_done),

@@ -53,6 +53,7 @@ module nb_lsu_replay #(
     input  wire                 flush_valid,
     input  wire [`NB_TAG_W-1:0] flush_tag,
     output wire [ LQ_PTR_W-1:0] rpl_ptr,
+    output wire [ LQ_PTR_W-1:0] win_ptr,
     output wire [          2:0] ready_n,
 
     // window at rpl_ptr
@@ -298,6 +299,11 @@ module nb_lsu_replay #(
     assign chk_ptr    = chk_beyond ? lq_tail_ptr : chk_reg;
     assign rd_avail   = rd_beyond ? {(LQ_IDX_W + 1) {1'b0}} : tail_depth - rd_depth;
 
+    // The window is read at the read register itself, which keeps the
+    // pull-back compare off the window read. A pulled-back pointer has no
+    // entry ready, so what is read there is never used.
+    assign win_ptr    = rd_reg;
+
     // Commit-ready count of the checked entries
     always @(*) begin
         commit_count      = {(LQ_IDX_W + 1) {1'b0}};
@@ -468,7 +474,7 @@ module nb_lsu_replay #(
         .drn_line    (drn_line),
         .drn_mask    (drn_mask),
         .seq_wrap    (seq_wrap),
-        .rpl_ptr     (rpl_ptr),
+        .rpl_ptr     (win_ptr),
         .sq_head_ptr (sq_head_ptr),
         .flush_valid (flush_valid),
         .win_ready   (entry_ready),
