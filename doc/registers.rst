@@ -113,8 +113,9 @@ in the same cycle. The register reads as zero.
 =================
 
 Each counter is a 32-bit read-only register that wraps, and it can advance by up
-to seven in one cycle. Reset and CNT_CTRL clear it. The counters are listed in
-the following table.
+to seven in one cycle. Reset and CNT_CTRL clear it. The increments are
+registered before they are added, so an event is seen in a read whose setup cycle
+is at least two cycles after it. The counters are listed in the following table.
 
 .. table:: Event counters
 

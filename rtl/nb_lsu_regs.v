@@ -145,17 +145,23 @@ module nb_lsu_regs (
     // ========================================================================
     wire [31:0] cnt_value[0:NUM_CNT-1];
 
+    // Increments are registered a cycle ahead of the adders, because some
+    // arrive late from the replay decision. A clear also drops the increment
+    // of its own cycle, so it still wins over an event in that cycle.
     genvar counter;
     generate
         for (counter = 0; counter < NUM_CNT; counter = counter + 1) begin : g_cnt
             reg  [     31:0] count_reg;
+            reg  [INC_W-1:0] inc_reg;
             wire [INC_W-1:0] inc = cnt_inc[counter*INC_W+:INC_W];
 
             always @(posedge clk) begin
                 if (rst || cnt_clear) begin
+                    inc_reg   <= {INC_W{1'b0}};
                     count_reg <= 32'd0;
                 end else begin
-                    count_reg <= count_reg + {{(32 - INC_W) {1'b0}}, inc};
+                    inc_reg   <= inc;
+                    count_reg <= count_reg + {{(32 - INC_W) {1'b0}}, inc_reg};
                 end
             end
 
