@@ -11,6 +11,7 @@ module nb_lsu_replay_chk #(
     input logic                achk_en,
     input logic [         3:0] win_unres,
     input logic [         3:0] win_nocheck,
+    input logic [         3:0] entry_ready,
     input logic [         3:0] entry_pass,
     input logic [         3:0] chk_valid,
     input logic                r0_load,
@@ -18,6 +19,7 @@ module nb_lsu_replay_chk #(
     input logic [LQ_PTR_W-1:0] lq_head_ptr,
     input logic [LQ_PTR_W-1:0] lq_tail_ptr,
     input logic [LQ_PTR_W-1:0] rpl_ptr,
+    input logic [LQ_PTR_W-1:0] win_ptr,
     input logic [LQ_PTR_W-1:0] chk_ptr,
     input logic [         2:0] commit_n,
     input logic [         2:0] ready_n,
@@ -87,6 +89,12 @@ module nb_lsu_replay_chk #(
     a_kill_rewinds :
     assert property (@(posedge clk) disable iff (rst) kill && !flush_valid |=> rpl_ptr == chk_ptr);
 
+    // the window is read at win_ptr, so nothing may be taken from it while
+    // the read pointer is pulled back to the tail
+    a_window_unused_when_pulled_back :
+    assert property (@(posedge clk) disable iff (rst)
+        (win_ptr != rpl_ptr) |-> (entry_ready == 4'b0000) && !r0_load);
+
     // ========================================================================
     // Address check
     // ========================================================================
@@ -150,6 +158,7 @@ bind nb_lsu_replay nb_lsu_replay_chk #(
     .achk_en        (achk_en),
     .win_unres      (win_unres),
     .win_nocheck    (win_nocheck),
+    .entry_ready    (entry_ready),
     .entry_pass     (entry_pass),
     .chk_valid      (chk_valid),
     .r0_load        (r0_load),
@@ -157,6 +166,7 @@ bind nb_lsu_replay nb_lsu_replay_chk #(
     .lq_head_ptr    (lq_head_ptr),
     .lq_tail_ptr    (lq_tail_ptr),
     .rpl_ptr        (rpl_ptr),
+    .win_ptr        (win_ptr),
     .chk_ptr        (chk_ptr),
     .commit_n       (commit_n),
     .ready_n        (ready_n),
