@@ -321,10 +321,15 @@ module nb_lsu_replay #(
 
     assign flush_age = flush_tag - head_tag;
 
+    // Every signal a function reads is an argument, so simulation and the
+    // netlist re-evaluate it on the same changes
     function removed_by_flush;
         input [TAG_W-1:0] tag;
+        input valid;
+        input [TAG_W-1:0] head;
+        input [TAG_W-1:0] age;
         begin
-            removed_by_flush = flush_valid && ((tag - head_tag) >= flush_age);
+            removed_by_flush = valid && ((tag - head) >= age);
         end
     endfunction
 
@@ -404,17 +409,21 @@ module nb_lsu_replay #(
     function [CHG_W-1:0] chg_update;
         input [CHG_W-1:0] chg;
         input [INFO_W-1:0] info;
+        input inv_valid;
+        input [BUCKET_W-1:0] bucket;
+        input fill_valid;
+        input older_taken;
         begin
             chg_update = chg;
-            if (s_ev_inv_valid &&
-                ((inv_bucket == info[F_BUCKET0+:BUCKET_W]) ||
-                 (info[F_SPLIT] && (inv_bucket == info[F_BUCKET1+:BUCKET_W])))) begin
+            if (inv_valid &&
+                ((bucket == info[F_BUCKET0+:BUCKET_W]) ||
+                 (info[F_SPLIT] && (bucket == info[F_BUCKET1+:BUCKET_W])))) begin
                 chg_update[C_SNOOP] = 1'b1;
             end
-            if (s_ev_fill_valid) begin
+            if (fill_valid) begin
                 chg_update[C_FILL] = 1'b1;
             end
-            if (rpl_taken) begin
+            if (older_taken) begin
                 chg_update[C_OLDER] = 1'b1;
             end
         end
@@ -529,7 +538,8 @@ module nb_lsu_replay #(
         det_ssit,
         det_unres_ssit
     };
-    assign r0_chg = chg_update({r0_older, fill_changed, snoop_changed}, r0_info);
+    assign r0_chg = chg_update({r0_older, fill_changed, snoop_changed}, r0_info,
+                               s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
 
     // ========================================================================
     // Compare stage
@@ -555,7 +565,8 @@ module nb_lsu_replay #(
     wire                value_match;
     wire [`NB_XLEN-1:0] replay_value;
 
-    assign s3_removed = removed_by_flush(s3_info_reg[F_TAG+:TAG_W]);
+    assign s3_removed = removed_by_flush(s3_info_reg[F_TAG+:TAG_W], flush_valid,
+                                         head_tag, flush_age);
     assign s3_live = s3_valid_reg && !s3_removed;
     assign s3_unres = s3_info_reg[F_UNRES];
     assign s3_split = s3_info_reg[F_SPLIT];
@@ -612,10 +623,10 @@ module nb_lsu_replay #(
     wire squash_fire;
     wire hold_removed;
 
-    assign late_removed = removed_by_flush(late_tag_reg);
+    assign late_removed = removed_by_flush(late_tag_reg, flush_valid, head_tag, flush_age);
     assign late_live    = late_valid_reg && !late_removed;
     assign squash_fire  = live && late_live && !hop_late_valid;
-    assign hold_removed = removed_by_flush(hold_tag_reg);
+    assign hold_removed = removed_by_flush(hold_tag_reg, flush_valid, head_tag, flush_age);
 
     // ========================================================================
     // Pass count
@@ -688,9 +699,12 @@ module nb_lsu_replay #(
     wire s2_miss;
     wire hop_take;
 
-    assign rq_removed = removed_by_flush(rq_info_reg[F_TAG+:TAG_W]);
-    assign s1_removed = removed_by_flush(s1_info_reg[F_TAG+:TAG_W]);
-    assign s2_removed = removed_by_flush(s2_info_reg[F_TAG+:TAG_W]);
+    assign rq_removed = removed_by_flush(rq_info_reg[F_TAG+:TAG_W], flush_valid,
+                                         head_tag, flush_age);
+    assign s1_removed = removed_by_flush(s1_info_reg[F_TAG+:TAG_W], flush_valid,
+                                         head_tag, flush_age);
+    assign s2_removed = removed_by_flush(s2_info_reg[F_TAG+:TAG_W], flush_valid,
+                                         head_tag, flush_age);
     assign hop_take = hop_rd_valid && hop_rd_ready;
 
     assign s2_hit = s2_valid_reg && s2_read_reg && m_rp_resp_valid && (m_rp_resp_code == `NB_RESP_HIT);
@@ -783,19 +797,22 @@ module nb_lsu_replay #(
             rq_info_reg <= r0_info;
             rq_chg_reg  <= r0_chg;
         end else begin
-            rq_chg_reg <= chg_update(rq_chg_reg, rq_info_reg);
+            rq_chg_reg <= chg_update(rq_chg_reg, rq_info_reg,
+                                     s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
         end
 
         // store buffer bytes and premature value
         s1_read_reg    <= rq_read_reg;
         s1_last_reg    <= rq_last_reg;
         s1_info_reg    <= rq_info_reg;
-        s1_chg_reg     <= chg_update(rq_chg_reg, rq_info_reg);
+        s1_chg_reg     <= chg_update(rq_chg_reg, rq_info_reg,
+                                     s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
 
         s2_read_reg    <= s1_read_reg;
         s2_last_reg    <= s1_last_reg;
         s2_info_reg    <= s1_info_reg;
-        s2_chg_reg     <= chg_update(s1_chg_reg, s1_info_reg);
+        s2_chg_reg     <= chg_update(s1_chg_reg, s1_info_reg,
+                                     s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
         s2_sb_data_reg <= sbr_data;
         s2_sb_mask_reg <= sbr_mask;
         s2_prem_reg    <= val_rd_data;
@@ -818,7 +835,8 @@ module nb_lsu_replay #(
 
         s3_read_reg <= s2_read_reg;
         s3_info_reg <= s2_info_reg;
-        s3_chg_reg  <= chg_update(s2_chg_reg, s2_info_reg);
+        s3_chg_reg  <= chg_update(s2_chg_reg, s2_info_reg,
+                                  s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
         s3_hit_reg  <= s2_hit;
         s3_miss_reg <= s2_miss;
         s3_mshr_reg <= m_rp_resp_mshr;
