@@ -147,7 +147,7 @@ single:
 	$(if $(PROG),$(if $(PROG_SRC),,$(error no program $(PROG))))
 	$(if $(PROG),python3 dv/tests/trace.py --check --seed $(or $(SEED),1) --out $(PROG_DIR) $(PROG_SRC))
 	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
-	  +TEST=$(or $(TEST),$(if $(PROG),prog_rate,$(if $(LITMUS),litmus,mp_random))) \
+	  +TEST=$(or $(TEST),$(if $(PROG),prog,$(if $(LITMUS),litmus,mp_random))) \
 	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
 	  $(if $(CYCLES),+CYCLES=$(CYCLES)))
 

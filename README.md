@@ -30,6 +30,7 @@ structure is searched by a store address or a snoop address. The memory model
 - Two 4-stage load pipes with speculative wakeup, cancel and a 4-cycle load-to-use.
 - Store-to-load forwarding from the youngest older covering store, two-stage search.
 - In-order check with the value-based replay filters, one replay read per cycle and a 2-cycle squash.
+- Address check of the unresolved flag: a table of store sequence numbers by granule, searched by no store or snoop, removes replays of loads that bypassed an unrelated unresolved store.
 - Committed store buffer of eight lines, coalescing in RVWMO, ordered in TSO.
 - FENCE, FENCE.TSO, LR/SC, AMOs and IO loads executed at the head.
 - APB registers for the mode, the filter, the predictor and event counters.
@@ -41,13 +42,13 @@ structure is searched by a store address or a snoop address. The memory model
 | `make test` | Unit and top-level regression on fixed seeds, with the target measurements |
 | `make test MODE=tso SEED=17` | One constrained-random run of two harts, checked by the constraint graph |
 | `make test LITMUS=sb MODE=rvwmo` | One litmus shape (`mp`, `sb`, `lb`, `corr`, `2+2w`, `iriw`) run 10,000 times (`ITER=`), with its outcome histogram |
-| `make test PROG=sw/memmove.S` | Build a test program, run it on the ISA simulator, and feed its memory stream through the LSU with random operand timing, oldest ready op first (`TEST=prog` issues in fully random order) |
+| `make test PROG=sw/memmove.S` | Build a test program, run it on the ISA simulator, and feed its memory stream through the LSU in random issue order (`TEST=prog_rate` issues the oldest ready op first, as the replay-rate runs do) |
 | `make test TEST=<name> MODE=<mode> SEED=<n>` | Any named test of the regression |
 | `make lint` | Verilator and slang on the shipped builds |
 | `make elab` | Elaboration check for latches, loops and undriven nets |
 | `make model` | Murphi protocol models (needs the rumur package) |
 | `make formal` | SymbiYosys proofs at four-entry queues |
-| `make mutants` | Thirty one-line RTL faults against the unit tests |
+| `make mutants` | One-line RTL faults from the mutant table against the unit tests |
 | `make coverage` | Line and branch coverage of the RTL from the top-level tests |
 | `make synth` | Synthesis of the full-size design at 360 MHz |
 | `make pnr` | Layout of the whole block at reduced sizes, with sign-off checks (outside CI) |
