@@ -90,8 +90,12 @@ corruption or hangs seen in any run.
        replays mixed with stores do not flow back to back.
    * - KW-14
      - A filter write while loads are in flight can make a load at compare need
-       a read that it was not given
-     - It is read again through every stage, one rewind per write.
+       a read that it was not given, and a write of the address check bit can
+       decide a split load again between its two line reads
+     - The load is read again through every stage, one rewind per write. A
+       split load decided again by the check bit passes or is read again, and
+       either outcome is sound. The progress assertions take such a write as a
+       break of their rules, as they do a filter write.
    * - KW-15
      - IO loads are left out of the two-hart constraint graph
      - A device read returns a value that no store wrote. Each hart's reference

@@ -35,14 +35,27 @@ $(COV_BIN): $(COV_SOURCES)
 	  -f dv/tb/tb.f $(COV_VLT) $(sort $(wildcard dv/sva/*.sv)) -o Vtb \
 	  > $(COV_DIR)/build.log 2>&1 || { tail -40 $(COV_DIR)/build.log; exit 1; }
 
+# The sequence-wrap test needs the narrow store counter, so it has a build of
+# its own, and its data is merged with the others
+COV_BIN_WRAP := $(COV_DIR)/obj_wrap/Vtb
+
+$(COV_BIN_WRAP): $(COV_SOURCES)
+	@mkdir -p $(COV_DIR)/obj_wrap
+	verilator --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+	  -j $(JOBS) -CFLAGS -O1 --top-module tb -Mdir $(COV_DIR)/obj_wrap -DNB_TB_SEQ_W=$(ACHK_SEQ_W) \
+	  -f dv/tb/tb.f $(COV_VLT) $(sort $(wildcard dv/sva/*.sv)) -o Vtb \
+	  > $(COV_DIR)/build_wrap.log 2>&1 || { tail -40 $(COV_DIR)/build_wrap.log; exit 1; }
+
+cov_bin = $(if $(filter achk_wrap,$(call cov_field,$(1),1)),$(COV_BIN_WRAP),$(COV_BIN))
+
 # ----------------------------------------------------------------------------
 # One run per test
 # ----------------------------------------------------------------------------
 # A run that fails leaves no data file behind, so the merge step sees it.
-$(COV_DIR)/run/%.dat: $(COV_BIN)
+$(COV_DIR)/run/%.dat: $(COV_BIN) $(COV_BIN_WRAP)
 	@mkdir -p $(COV_DIR)/run
 	@rm -f $@
-	@rc=0; $(COV_BIN) +TEST=$(call cov_field,$*,1) +MODE=$(call cov_field,$*,2) \
+	@rc=0; $(call cov_bin,$*) +TEST=$(call cov_field,$*,1) +MODE=$(call cov_field,$*,2) \
 	   +verilator+seed+$(call cov_field,$*,3) +verilator+coverage+file+$@.part \
 	   > $(COV_DIR)/run/$*.log 2>&1 || rc=$$?; \
 	 if [ $$rc -eq 0 ] && grep -q '^PASS' $(COV_DIR)/run/$*.log; then \
@@ -54,10 +67,10 @@ $(COV_DIR)/run/%.dat: $(COV_BIN)
 # ----------------------------------------------------------------------------
 # Merge and report
 # ----------------------------------------------------------------------------
-coverage: $(COV_BIN)
+coverage: $(COV_BIN) $(COV_BIN_WRAP)
 	@test -n "$(strip $(COV_TESTS))" || { echo "coverage: no tests listed"; exit 1; }
 	@rm -rf $(COV_DIR)/run
-	@$(MAKE) --no-print-directory -f $(COV_MK) -k -j$(JOBS) BUILD=$(BUILD) $(COV_DATA) || true
+	@$(MAKE) --no-print-directory -f $(COV_MK) -k -j$(JOBS) BUILD=$(BUILD) ACHK_SEQ_W=$(ACHK_SEQ_W) $(COV_DATA) || true
 	@missing=0; for f in $(COV_DATA); do [ -f $$f ] || missing=$$((missing + 1)); done; \
 	 test $$missing -eq 0 || { echo "coverage: $$missing of $(words $(COV_DATA)) runs failed"; exit 1; }
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)

@@ -1049,6 +1049,7 @@ module nb_lsu_progress_sva #(
     input logic                          clk,
     input logic                          rst,
     input logic [                   1:0] filter,
+    input logic                          achk_en,
     input logic [          LQ_PTR_W-1:0] head_ptr,
     input logic [          LQ_PTR_W-1:0] tail_ptr,
     input logic [          SQ_PTR_W-1:0] sq_head_ptr,
@@ -1127,23 +1128,29 @@ module nb_lsu_progress_sva #(
     // Stage contents are compared with the proof only once every load in
     // flight entered under its rules.
     logic [1:0] filter_last;
+    logic       achk_last;
     logic       squash_last;
     logic       flush_last;
     logic       rule_broken;
     int unsigned calm;
 
+    // A write of the address check bit is a filter write: a split load read
+    // under one setting can be decided again under the other between its lines.
     assign rule_broken = hop_rd_valid || hop_late_valid || (filter != filter_last) ||
+                         (achk_en != achk_last) ||
                          (resp_valid && (resp_code != `NB_RESP_HIT)) || (flush_valid != squash_last) ||
                          (hold != 2'b00);
 
     always_ff @(posedge clk) begin
         if (rst) begin
             filter_last <= filter;
+            achk_last   <= achk_en;
             squash_last <= 1'b0;
             flush_last  <= 1'b0;
             calm        <= 0;
         end else begin
             filter_last <= filter;
+            achk_last   <= achk_en;
             squash_last <= squash_valid;
             flush_last  <= flush_valid;
             calm        <= rule_broken ? 0 : ((calm < 1000) ? calm + 1 : calm);
@@ -1358,6 +1365,7 @@ bind nb_lsu nb_lsu_progress_sva #(
     .clk           (clk),
     .rst           (rst),
     .filter        (u_replay.filter),
+    .achk_en       (u_replay.achk_en),
     .head_ptr      (lq_head_ptr),
     .tail_ptr      (lq_tail_ptr),
     .sq_head_ptr   (sq_head_ptr),

@@ -68,39 +68,41 @@ each hart.
 - `doc/known_issues.rst`: failing tests, missed targets and features not yet built.
 - `dv/tb/README.rst`: the two-hart testbench and its constraint-graph scoreboard.
 - `dv/tests/README.rst`: program traces and the issue models of the program runs.
-- `pnr/README.rst`: the layout flow and the reduced sizes it takes.
+- `pnr/README.rst`: the layout flow, the reduced sizes it takes, and the full-size attempts.
+- `syn/README.rst`: full-size synthesis and its worst paths.
 
 ## Measured results
 
 Each figure below names the make target that measured it. The performance
-targets are the requirements' figures.
+targets are the requirements' figures, and the replay rates are measured with
+the address check on (FILTER bit 2), which software sets after reset. The
+synthesis figures are of the full-size design. Layout runs at reduced sizes,
+because the full-size layout missed after two attempts (known issue KT-5).
 
 | Figure | Value | Target or make target |
 |---|---|---|
-| Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 124 pass, 4 fail as listed in the known issues | `make test` |
+| Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 167 pass, 1 fails as listed in the known issues (`prog_rate.producer_consumer.rvwmo.117`) | `make test` |
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
-| Replays, ISA-simulator programs with no invalidations, per thousand committed loads | memmove 234.3, list_walk 91.8, producer_consumer 219.7, store_loop 35.9, atomic_counter 40.6 | at most 50, `make test` (`prog_rate.*`) |
-| Replays under two-hart traffic with one invalidation per 50 cycles | 17.0% of committed loads (170.2 per thousand, 10.4 for an unresolved store, 159.8 for an epoch) | at most 25%, `make test TEST=mp_target SEED=47` |
-| Replay-port use under the replay-all filter, always-hitting loads | replay reads in 100.0% of steady cycles, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
-| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome | `make test LITMUS=mp MODE=tso` |
-| Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
+| Replays per thousand committed loads, ISA-simulator programs with no invalidations | memmove 5.8, list_walk 6.0, store_loop 14.3, atomic_counter 32.5, producer_consumer 54.9 (missed), copy_align at six drawn alignments 0.0 to 0.8 | at most 50, `make test` (`prog_rate.*`) |
+| Replays under two-hart traffic with one invalidation per 50 cycles | 17.0% of committed loads (10.4 per thousand for an unresolved store, 159.8 for an epoch, 192.0 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
+| Replay-port use under the replay-all filter, always-hitting loads | 8,000 replay reads for 8,000 committed loads, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
+| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 4,987 plain and 5,013 fenced runs) | `make test LITMUS=mp MODE=tso` |
+| Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW (and IRIW with agent readers) in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
 | Lint (Verilator -Wall, slang) at full size and four-entry queues | clean | `make lint` |
 | Elaboration check (latches, loops, undriven or multiply driven nets) | clean | `make elab` |
-| Formal at four-entry queues: LQ order, forwarding, head progress (bound 11 cycles) | proved by k-induction (k = 6, 3, 3) | `make formal` |
-| Formal at four-entry queues: replay rule | bounded, depth 12 | `make formal` |
-| Mutants, thirty one-line faults across the units | 30 of 30 killed, none waived | `make mutants` |
-| RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,014 of 2,015), branches 99.6% (677 of 680), five exclusions | `make coverage` |
-| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | 19 minutes | `.ci/run` |
+| Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles) | proved by k-induction (k = 2, 2, 6, 3, 3) in 93, 297, 5, 100 and 17 s | `make formal` |
+| Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
+| RTL line and branch coverage, top-level tests in Verilator | COVERAGE_FIGURES | `make coverage` |
+| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | CI_MINUTES | `.ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
-| Protocol model, load pipe, pipelined replay and store buffer | 772,079 states, no error | `make model` |
-| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 389,695 cells (74,132 registers, 2 macros), 56,149 um2 | `make synth` |
-| Synthesis: worst setup slack, ideal clock and fan-out wires | -128 ps (store-address add) | `make synth` |
-| Synthesis: worst setup slack, layout estimate | +116 ps | `make synth` |
-| Layout at reduced sizes: cells after synthesis and after layout | 50,507 and 64,078 | `make pnr` |
-| Layout: worst setup slack WC / BC | +86.7 ps / +1,357.0 ps | `make pnr` |
-| Layout: worst hold slack WC / BC | +54.6 ps / +23.7 ps | `make pnr` |
-| Layout: routed nets, unrouted nets, DRC violations | 66,136, 0, 0 | `make pnr` |
+| Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
+| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,209 cells (84,119 registers, 2 macros), 65,899 um² | `make synth` |
+| Synthesis: worst setup slack, fan-out wires and layout estimate, two runs | +205.6 ps and +138.1 ps in both | `make synth` |
+| Layout at reduced sizes: cells after synthesis and after layout | 99,999 and 120,393 | `make pnr` |
+| Layout: worst setup slack WC / BC | +89.7 ps / +1,378.5 ps | `make pnr` |
+| Layout: worst hold slack WC / BC | +51.5 ps / +22.3 ps | `make pnr` |
+| Layout: unrouted nets, router and final DRC violations | 0, 0 | `make pnr` |
 | Layout: routed netlist against the RTL; synthesized netlist from X | equivalent; test passes with every control output known | `make pnr` |
 
 ## Tools
