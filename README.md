@@ -94,7 +94,7 @@ because the full-size layout missed after two attempts (known issue KT-5).
 | Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles) | proved by k-induction (k = 2, 2, 6, 3, 3) in 93, 297, 5, 100 and 17 s | `make formal` |
 | Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
 | RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,165 of 2,166), branches 99.6% (733 of 736), five exclusions, 131 runs | `make coverage` |
-| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | about 36 minutes to the end of the coverage runs, on a machine shared with synthesis and layout runs | `.ci/run` |
+| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | passed in 46.5 minutes on a clean clone with an empty HOME, on a machine shared with a second coverage run | `.ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
 | Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,209 cells (84,119 registers, 2 macros), 65,899 um² | `make synth` |
