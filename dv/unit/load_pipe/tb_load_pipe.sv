@@ -14,6 +14,8 @@ module tb_load_pipe #(
     localparam NB = `NB_BUCKETS;
     localparam BUCKET_W = `NB_BUCKET_W;
     localparam HIST = 16;
+    localparam PAGE_BYTES = 4096;
+    localparam LINE_BYTES = 64;
     localparam GIDX_W = `NB_GRAN_IDX_W;
     localparam int NOW_NONE = 0;
     localparam int NOW_WALK = 1;
@@ -405,8 +407,9 @@ module tb_load_pipe #(
         return idx;
     endfunction
 
+    // snoop bucket: the line's number within its 4 KiB page
     function automatic bit [BUCKET_W-1:0] bucket_of(bit [63:0] a);
-        return `NB_BUCKET_OF(a);
+        return BUCKET_W'((a % PAGE_BYTES) / LINE_BYTES);
     endfunction
 
     // store queue rule for one half
