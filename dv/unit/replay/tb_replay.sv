@@ -393,9 +393,9 @@ module tb_replay;
         return (sq_tail_flat - sq_head_flat + 2 * SQD) % (2 * SQD);
     endfunction
 
+    // snoop bucket: the line's number within its 4 KiB page
     function automatic logic [BKW-1:0] bucket_of_line(logic [41:0] line);
-        logic [11:0] page_off = {line[5:0], 6'b000000};
-        return `NB_BUCKET_OF(page_off);
+        return BKW'(line % 64);
     endfunction
 
     function automatic bit chance(int pct);
