@@ -526,3 +526,4 @@ endclass
 
 `include "nb_tb_replay.svh"
 `include "directed/nb_tb_directed_achk.svh"
+`include "directed/nb_tb_directed_pred.svh"

@@ -35,6 +35,7 @@ typedef class nb_tb_sr5;
 typedef class nb_tb_head_tests;
 typedef class nb_tb_target_tests;
 typedef class nb_tb_achk_tests;
+typedef class nb_tb_pred_tests;
 typedef class nb_tb_io_atomic;
 typedef class nb_tb_locked_inv;
 typedef class nb_tb_permission_fill;
@@ -113,7 +114,7 @@ class nb_tb_directed extends nb_tb_env;
                         "dr14_alloc_after_flush", "reset_first_cycle", "sr3_full_window",
                         "sr5_mode_change", "io_atomic", "l1d_locked_inv",
                         "l1d_permission_fill", "sr4_slow_device"} || nb_tb_target_tests::owns(test) ||
-           nb_tb_achk_tests::owns(test) ||
+           nb_tb_achk_tests::owns(test) || nb_tb_pred_tests::owns(test) ||
            nb_tb_head_tests::owns(test);
   endfunction
 
@@ -121,6 +122,7 @@ class nb_tb_directed extends nb_tb_env;
     nb_tb_directed directed;
     if (nb_tb_target_tests::owns(test)) directed = nb_tb_target_tests::create(vif, test);
     else if (nb_tb_achk_tests::owns(test)) directed = nb_tb_achk_tests::create(vif, test);
+    else if (nb_tb_pred_tests::owns(test)) directed = nb_tb_pred_tests::create(vif, test);
     else if (nb_tb_head_tests::owns(test)) directed = nb_tb_head_tests::create(vif, test);
     else case (test)
       "dr01_sb_refusal":         begin nb_tb_dr01 t = new(vif); directed = t; end
