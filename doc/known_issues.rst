@@ -52,7 +52,7 @@ which reports them as known.
        the four phases that allocate the pairs back to back, 49 or 50 in each.
        When two pairs are allocated in one cycle, the load of the second is
        not held for its store and reads the value of the pair before, and
-       PRED_CONFLICT counts about 1,140 cycles in each such phase. In some
+       PRED_CONFLICT counts 1,115 to 1,144 cycles in each such phase. In some
        runs the first pair allocated after the flush of the training squash
        is not held either. The phases with one group a pair squash only as
        allowed.
