@@ -19,10 +19,16 @@ class nb_tb_coherence;
   int          agent_stores;
   int          permission_waits;
 
+  // Single-writer checks, and the lines already reported so that a lasting fault is named once
+  longint      checked_cycle;
+  longint      checks;
+  bit          reported[bit [`NB_LINE_W-1:0]];
+
   function new();
     mem           = new();
     invalidations = 0;
     agent_stores  = 0;
+    checked_cycle = -1;
   endfunction
 
   function void attach(int hart, nb_tb_l1d l1d);
@@ -74,6 +80,13 @@ class nb_tb_coherence;
     return 1'b0;
   endfunction
 
+  // A read copy is never filled while another L1D holds the line locked, because the lock keeps
+  // write permission until its unlock
+  function bit can_share(int hart, bit [`NB_LINE_W-1:0] line);
+    foreach (caches[h]) if (h != hart && caches[h].holds_lock(line)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // One fill of a line per cycle across the L1Ds, so that the grant of one never invalidates a
   // line that another has just reported filled
   function bit filled_elsewhere(int hart, bit [`NB_LINE_W-1:0] line);
@@ -82,10 +95,9 @@ class nb_tb_coherence;
     return 1'b0;
   endfunction
 
-  // A read copy takes write permission from every other L1D, except from a lock holder, whose
-  // unlocking write then invalidates the copy
+  // A read copy takes write permission from every other L1D
   function void share(int hart, bit [`NB_LINE_W-1:0] line);
-    foreach (caches[h]) if (h != hart && !caches[h].holds_lock(line)) caches[h].writable.delete(line);
+    foreach (caches[h]) if (h != hart) caches[h].writable.delete(line);
   endfunction
 
   // Granting write permission invalidates every other copy
@@ -97,11 +109,49 @@ class nb_tb_coherence;
       end
   endfunction
 
-  // No other hart locks the line or still owes an invalidation of it
+  // No other hart locks the line or still owes an invalidation of it, and every other copy can
+  // be invalidated in this cycle, so that the grant never leaves a second copy behind
   function bit can_grant(int hart, bit [`NB_LINE_W-1:0] line);
-    foreach (caches[h])
-      if (h != hart && (caches[h].holds_lock(line) || !caches[h].invalidated(line))) return 1'b0;
+    foreach (caches[h]) begin
+      if (h == hart) continue;
+      if (caches[h].holds_lock(line) || !caches[h].invalidated(line)) return 1'b0;
+      if (caches[h].resident.exists(line) && !caches[h].can_invalidate_now(line)) return 1'b0;
+    end
     return 1'b1;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Single-writer rule
+  // ------------------------------------------------------------------------
+  // A writable line is resident in its own L1D and in no other. A locked line is writable, and
+  // agents hold no copies.
+  function void check_line(bit [`NB_LINE_W-1:0] line, string where, longint cycle);
+    checks++;
+    foreach (caches[h]) begin
+      if (!caches[h].writable.exists(line)) continue;
+      if (!caches[h].resident.exists(line)) begin
+        if (!reported.exists(line))
+          nb_tb_fail($sformatf("coherence: line %h writable in hart %0d without being resident (%s, cycle %0d)",
+                               line, h, where, cycle));
+        reported[line] = 1'b1;
+      end
+      foreach (caches[o]) begin
+        if (o == h || !caches[o].resident.exists(line)) continue;
+        if (!reported.exists(line))
+          nb_tb_fail($sformatf("coherence: line %h writable in hart %0d%s while resident in hart %0d (%s, cycle %0d)",
+                               line, h, nb_tb_pick(caches[h].holds_lock(line), " and locked", ""), o,
+                               where, cycle));
+        reported[line] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Every writable line once per cycle, at the start of the cycle
+  function void check_cycle(longint cycle);
+    if (cycle == checked_cycle) return;
+    if (checked_cycle < 0) $display("coherence: single-writer rule checked in every cycle from cycle %0d", cycle);
+    checked_cycle = cycle;
+    foreach (caches[h]) foreach (caches[h].writable[line]) check_line(line, "start of the cycle", cycle);
   endfunction
 
   // ------------------------------------------------------------------------

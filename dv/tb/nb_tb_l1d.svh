@@ -176,6 +176,12 @@ class nb_tb_l1d;
   int                   longest_deferral;
   int                   locks;
 
+  // Unlocks that released a deferred invalidation, and new locks of that line after one
+  int                   deferred_unlocks;
+  int                   relocks;
+  bit                   relock_armed;
+  bit [`NB_LINE_W-1:0]  relock_line;
+
   longint               now;
 
   function void note(string text);
@@ -215,14 +221,17 @@ class nb_tb_l1d;
   endfunction
 
   // A writable line is held by no other L1D, so warming a line takes write permission from the
-  // others and gets it only when no other L1D holds the line
+  // others and gets it only when no other L1D holds the line. A line locked elsewhere is left
+  // out.
   function void warm(bit [`NB_PA_W-1:0] address);
     bit [`NB_LINE_W-1:0] line;
     line = address[`NB_PA_W-1:6];
+    if (coherence != null && !coherence.can_share(hart, line)) return;
     resident[line] = 1'b1;
     if (coherence != null) coherence.share(hart, line);
     if ($urandom_range(1) && (coherence == null || !coherence.held_elsewhere(hart, line)))
       writable[line] = 1'b1;
+    if (coherence != null) coherence.check_line(line, "warm", now);
   endfunction
 
   function void drive_idle();
@@ -344,6 +353,7 @@ class nb_tb_l1d;
     vif.s_l1ev_inv_valid  = 1'b0;
     vif.s_l1ev_inv_line   = {$urandom(), $urandom()};
     held_changes.delete();
+    if (coherence != null) coherence.check_cycle(cycle);
   endfunction
 
   // A line invalidated this cycle is filled no earlier than the next one
@@ -365,6 +375,8 @@ class nb_tb_l1d;
           (mshr[m].uncached || !fill_held.exists(mshr[m].line)) &&
           (mshr[m].uncached || !mshr[m].for_write || coherence == null ||
            coherence.can_grant(hart, mshr[m].line)) &&
+          (mshr[m].uncached || mshr[m].for_write || coherence == null ||
+           coherence.can_share(hart, mshr[m].line)) &&
           (mshr[m].uncached || coherence == null || !coherence.filled_elsewhere(hart, mshr[m].line)) &&
           (best < 0 || mshr[m].fill_at < mshr[best].fill_at)) best = m;
     if (best >= 0) begin
@@ -391,6 +403,7 @@ class nb_tb_l1d;
           writable[mshr[best].line] = 1'b1;
           coherence.own(hart, mshr[best].line);
         end else coherence.share(hart, mshr[best].line);
+        if (coherence != null) coherence.check_line(mshr[best].line, "fill", cycle);
         mshr[best].valid = 1'b0;
       end
     end
@@ -469,6 +482,11 @@ class nb_tb_l1d;
   endfunction
 
   function void release_lock();
+    if (locked && deferred.size() > 0) begin
+      deferred_unlocks++;
+      relock_armed = 1'b1;
+      relock_line  = locked_line;
+    end
     locked = 1'b0;
     foreach (deferred_at[i])
       if (now - deferred_at[i] > longest_deferral) longest_deferral = now - deferred_at[i];
@@ -623,6 +641,8 @@ class nb_tb_l1d;
         locked_line = line;
         locked_at   = cycle;
         locks++;
+        if (relock_armed && relock_line == line) relocks++;
+        relock_armed = 1'b0;
       end
       return;
     end
