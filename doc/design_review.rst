@@ -45,7 +45,7 @@ The findings of the first review are listed below.
      - RVWMO ``sd A; fence.tso; sd F``: the barrier reaches the SB ahead of A, so F can drain first.
      - Ordering violation
      - FENCE.TSO takes an SQ entry and becomes the SB barrier when the SQ moves it there, in order with the stores.
-     - ``top.dr03_fence_tso.rvwmo.71`` and ``top.dr03_fence_tso.tso.72`` (graph and per-poll values), ``unit.store_buffer`` (barrier case), model ``lsu_replay``
+     - ``top.dr03_fence_tso.rvwmo.71`` and ``top.dr03_fence_tso.tso.72`` (in each of 24 rounds store F waits writable behind the barrier for 40 cycles while the fill of A is held; graph and per-poll values), ``unit.store_buffer`` (barrier case), model ``lsu_replay``
    * - DR-04
      - A mismatching load and a younger store of its stale value are both counted commit-ready before the squash.
      - Data corruption
@@ -55,12 +55,12 @@ The findings of the first review are listed below.
      - TSO MP: the invalidation of B is reported after the fill of A, so the ordering check sees B's bucket unchanged.
      - Ordering violation
      - L1D rule: an invalidation is reported in the cycle it takes effect, ahead of later fills, responses and acknowledges.
-     - Testbench L1D model, ``top.dr05_tso_mp.tso.73`` and ``top.dr05_tso_mp.rvwmo.74`` (300 rounds with residency, fill delay and invalidation rate drawn per round)
+     - Testbench L1D model, ``top.dr05_tso_mp.tso.73`` and ``top.dr05_tso_mp.rvwmo.74`` (300 rounds; in 150 staged rounds the younger load reads B early, the other hart's write permission invalidates B, and A is filled after it; the other rounds draw residency, fill delay and invalidation rate)
    * - DR-06
      - An SC after the LR lock timed out, before the remote store's invalidation arrives, succeeds and loses the remote update.
      - Data corruption
      - The reservation is cleared in the cycle the timeout unlock is sent.
-     - ``top.dr06_sc_timeout.rvwmo.75`` and ``top.dr06_sc_timeout.tso.76``, ``unit.store_buffer`` (head case), model ``lsu_pipe``
+     - ``top.dr06_sc_timeout.rvwmo.75`` and ``top.dr06_sc_timeout.tso.76`` (the remote write is deferred by the lock in early rounds, and its write permission is held until the SC has answered in later ones), ``unit.store_buffer`` (head case), model ``lsu_pipe``
    * - DR-07
      - A store that misses the DTLB never resolves. A split store is resolved after its first half, and a younger load to the second line commits stale bytes.
      - Hang, data corruption

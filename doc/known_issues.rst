@@ -136,12 +136,6 @@ corruption or hangs seen in any run.
      - The scoreboard cannot tell whether such an op already wrote memory or
        read the device. A reset in the middle of a head op is covered by the
        single-hart reset tests only.
-   * - KW-23
-     - The directed two-hart tests (``top.dr03_fence_tso``, ``top.dr05_tso_mp``
-       and the corner cases) place a line writable in one hart and resident in
-       the other
-     - The interface does not allow that state, and the random two-hart runs
-       no longer reach it. The directed scenarios are kept as written.
    * - KW-24
      - The replay proofs model the load queue, the load pipes and the store
        queue search in their harness
@@ -150,8 +144,3 @@ corruption or hangs seen in any run.
        by the simulation assertions. The wrap marking in L1 to L3, SC, AMO, IO
        and faulted store entries, and the full-width counter and table are not
        in the proof (``formal/README.rst``).
-   * - KW-25
-     - The load pipe unit test takes the bucket of a line from the shared
-       header instead of its own model
-     - A wrong bucket mapping in the header would pass that test. The replay
-       unit test and the two-hart runs still depend on the mapping.
