@@ -5,8 +5,12 @@
 
 // The store queue at four entries with a ROB and DTLB model. The expected
 // search result is formed from the entry state as a flat youngest-first
-// select and compared with the two-stage search one cycle later.
-module nb_lsu_fv_forward (
+// select and compared with the two-stage search one cycle later. With SEARCH
+// set the harness checks the unresolved flag and bound instead, against its
+// own record of which store halves have translated.
+module nb_lsu_fv_forward #(
+    parameter bit SEARCH = 1'b0
+) (
     input logic clk,
 
     // ROB actions
@@ -75,6 +79,8 @@ module nb_lsu_fv_forward (
     logic [      3:0] sta_done;
     logic [      3:0] std_done;
     logic [      3:0] is_fence;
+    logic [      3:0] is_atomic;
+    logic [      1:0] entry_size [0:3];
     logic [PTR_W-1:0] used;
     logic [PTR_W-1:0] open_n;
     logic [      3:0] alloc_valid;
@@ -148,7 +154,10 @@ module nb_lsu_fv_forward (
                 if (!flush_valid && ({1'b0, tail_offset} < alloc_n)) begin
                     sta_done[i] <= 1'b0;
                     std_done[i] <= 1'b0;
-                    is_fence[i] <= (alloc_op[tail_offset*3+:3] == `NB_OP_FENCE_TSO);
+                    is_fence[i]   <= (alloc_op[tail_offset*3+:3] == `NB_OP_FENCE_TSO);
+                    is_atomic[i]  <= (alloc_op[tail_offset*3+:3] == `NB_OP_SC) ||
+                                     (alloc_op[tail_offset*3+:3] == `NB_OP_AMO);
+                    entry_size[i] <= alloc_size[tail_offset*2+:2];
                 end else begin
                     if (sta_valid && sta_ready && (sta_idx == i)) sta_done[i] <= 1'b1;
                     if (std_valid && std_ready && (std_idx == i)) std_done[i] <= 1'b1;
@@ -193,6 +202,7 @@ module nb_lsu_fv_forward (
     logic [          1:0] srch_wait;
     logic [        6-1:0] srch_wait_ptr;
     logic [          1:0] srch_unres;
+    logic [        6-1:0] srch_bound;
     logic [IDX_W:0]       flush_keep;
 
     nb_lsu_store_queue #(
@@ -247,6 +257,7 @@ module nb_lsu_fv_forward (
         .srch_wait_data  (),
         .srch_unres      (srch_unres),
         .srch_unres_ssit (),
+        .srch_bound      (srch_bound),
         .pred_ptr        (pred_ptr),
         .pred_pending    (),
         .res_valid       (),
@@ -449,12 +460,121 @@ module nb_lsu_fv_forward (
         end
     end
 
+    // ========================================================================
+    // Resolution record, for the unresolved flag and bound
+    // ========================================================================
+    // Only the identity of the S2 pass and its AGU fault are taken from the
+    // store-address pipe. Line crossing follows the issued address, and a
+    // store counts as resolved once every half has translated or it faulted.
+    logic [      3:0] rec_cross;
+    logic [      3:0] rec_lo;
+    logic [      3:0] rec_hi;
+    logic [      3:0] rec_fault;
+    logic [      3:0] live_entry;
+    logic [      3:0] lo_now;
+    logic [      3:0] hi_now;
+    logic [      3:0] fault_now;
+    logic [      3:0] resolved_seen;
+    logic             sta_cross;
+    logic             pass_on;
+    logic [IDX_W-1:0] pass_idx;
+    logic             pass_hi;
+    logic             pass_fault;
+    logic             pass_hit;
+
+    always_comb begin
+        logic [1:0] sz;
+        logic [2:0] align;
+        logic [6:0] last;
+        logic       misaligned;
+        sz         = entry_size[sta_idx];
+        align      = {sz == `NB_SZ_DOUBLE, sz[1], sz != `NB_SZ_BYTE};
+        last       = {1'b0, sta_base[5:0]} + 7'(align);
+        misaligned = is_atomic[sta_idx] && |(sta_base[2:0] & align);
+        sta_cross  = last[6] && !misaligned;
+    end
+
+    assign pass_idx   = u_store_queue.u_address_pipe.s2_idx_reg;
+    assign pass_hi    = u_store_queue.u_address_pipe.s2_hi_reg;
+    assign pass_fault = u_store_queue.u_address_pipe.xl_fault;
+    assign pass_hit   = tlb_hit && !pass_fault;
+    assign pass_on    = u_store_queue.u_address_pipe.s2_valid_reg && live_entry[pass_idx] &&
+                        !rec_fault[pass_idx];
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) live_entry[i] = ({1'b0, head_offset[i]} < used);
+    end
+
+    // a second half that faults before its first has translated is parked
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic here;
+            here             = pass_on && (pass_idx == i);
+            lo_now[i]        = rec_lo[i] || (here && !pass_hi && pass_hit);
+            hi_now[i]        = rec_hi[i] || (here && pass_hi && pass_hit);
+            fault_now[i]     = rec_fault[i] || (here && pass_fault && (!pass_hi || rec_lo[i]));
+            resolved_seen[i] = is_fence[i] || fault_now[i] ||
+                               (lo_now[i] && (!rec_cross[i] || hi_now[i]));
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            rec_cross <= '0;
+            rec_lo    <= '0;
+            rec_hi    <= '0;
+            rec_fault <= '0;
+        end else begin
+            for (int i = 0; i < 4; i++) begin
+                logic [IDX_W-1:0] tail_offset;
+                tail_offset = IDX_W'(i - tail_ptr[IDX_W-1:0]);
+                if (!flush_valid && ({1'b0, tail_offset} < alloc_n)) begin
+                    rec_cross[i] <= 1'b0;
+                    rec_lo[i]    <= 1'b0;
+                    rec_hi[i]    <= 1'b0;
+                    rec_fault[i] <= 1'b0;
+                end else begin
+                    if (sta_valid && sta_ready && (sta_idx == i)) rec_cross[i] <= sta_cross;
+                    rec_lo[i]    <= lo_now[i];
+                    rec_hi[i]    <= hi_now[i];
+                    rec_fault[i] <= fault_now[i];
+                end
+            end
+        end
+    end
+
+    // The record matches the entry state. Only the split bit lags, in the
+    // cycle in which the first S1 pass of the store writes it.
+    logic [3:0] entry_record;
+
+    always_comb begin
+        for (int i = 0; i < 4; i++) begin
+            logic s1_first;
+            s1_first        = u_store_queue.u_address_pipe.s1_valid_reg &&
+                              u_store_queue.u_address_pipe.s1_new_reg &&
+                              (u_store_queue.u_address_pipe.s1_idx_reg == i);
+            entry_record[i] = !live_entry[i] ||
+                              ((entry_size[i] == u_store_queue.size_reg[i]) &&
+                               (is_atomic[i] == u_store_queue.atomic[i]) &&
+                               (rec_lo[i] == u_store_queue.lo_ok_reg[i]) &&
+                               (rec_hi[i] == u_store_queue.hi_ok_reg[i]) &&
+                               (rec_fault[i] == u_store_queue.fault_reg[i]) &&
+                               ((rec_cross[i] == u_store_queue.split_reg[i]) ||
+                                (s1_first && !u_store_queue.split_reg[i])));
+        end
+        if (!rst && SEARCH) begin
+            assert (&entry_record);
+        end
+    end
+
     logic [     1:0] exp_valid;
     logic [     1:0] exp_found;
     logic [     1:0] exp_fwd;
     logic [     1:0] exp_unres;
     logic [XLEN-1:0] exp_data [0:1];
     logic [PTR_W-1:0] exp_ptr [0:1];
+    logic [     1:0] exp_unres_seen;
+    logic [PTR_W-1:0] exp_bound [0:1];
 
     for (genvar p = 0; p < 2; p++) begin : g_expect
         logic [LINE_W-1:0] ld_line;
@@ -469,6 +589,9 @@ module nb_lsu_fv_forward (
         logic [ IDX_W-1:0] pick;
         logic              unres;
         logic              pick_covers;
+        logic              fwd_now;
+        logic              unres_seen;
+        logic [ PTR_W-1:0] bound;
 
         assign ld_line = srch_line_bus[p*LINE_W+:LINE_W];
         assign ld_mask = srch_mask_bus[p*BYTES+:BYTES];
@@ -501,6 +624,29 @@ module nb_lsu_fv_forward (
                              covers[0];
         assign unres = |(older & ~{resolved_now[at[3]], resolved_now[at[2]],
                                    resolved_now[at[1]], resolved_now[at[0]]});
+        assign fwd_now = found && pick_covers && usable_kind[pick] && has_data[pick];
+
+        // oldest older unresolved store, by the record, and the bound distance
+        always_comb begin
+            logic [PTR_W-1:0] oldest;
+            logic [PTR_W-1:0] youngest;
+            logic [PTR_W-1:0] unres_dist;
+            logic [PTR_W-1:0] fwd_dist;
+            unres_seen = 1'b0;
+            oldest     = '0;
+            for (int k = 3; k >= 0; k--) begin
+                if ((k < older_n) && live_entry[at[k]] && !resolved_seen[at[k]]) begin
+                    unres_seen = 1'b1;
+                    oldest     = PTR_W'(k);
+                end
+            end
+            youngest   = hit[3] ? 3'd3 : hit[2] ? 3'd2 : hit[1] ? 3'd1 : 3'd0;
+            unres_dist = older_n - oldest;
+            fwd_dist   = older_n - youngest - 3'd1;
+            if (!unres_seen) bound = '0;
+            else if (fwd_now && (fwd_dist < unres_dist)) bound = fwd_dist;
+            else bound = unres_dist;
+        end
 
         always_ff @(posedge clk) begin
             if (rst) begin
@@ -508,23 +654,37 @@ module nb_lsu_fv_forward (
             end else begin
                 exp_valid[p] <= srch_valid[p];
             end
-            exp_found[p] <= found;
-            exp_fwd[p]   <= found && pick_covers && usable_kind[pick] && has_data[pick];
-            exp_data[p]  <= data_now[pick] >> {ld_off - store_off[pick], 3'b000};
-            exp_ptr[p]   <= {wrap[pick], pick};
-            exp_unres[p] <= unres;
+            exp_found[p]      <= found;
+            exp_fwd[p]        <= fwd_now;
+            exp_data[p]       <= data_now[pick] >> {ld_off - store_off[pick], 3'b000};
+            exp_ptr[p]        <= {wrap[pick], pick};
+            exp_unres[p]      <= unres;
+            exp_unres_seen[p] <= unres_seen;
+            exp_bound[p]      <= bound;
         end
 
-        // ====================================================================
-        // Property: forwarding picks the youngest older covering store
-        // ====================================================================
-        always_comb begin
-            if (!rst) begin
-                assert (srch_fwd[p] == (exp_valid[p] && exp_fwd[p]));
-                assert (!srch_fwd[p] || (srch_data[p*XLEN+:XLEN] == exp_data[p]));
-                assert (srch_wait[p] == (exp_valid[p] && exp_found[p] && !exp_fwd[p]));
-                assert (!srch_wait[p] || (srch_wait_ptr[p*3+:3] == exp_ptr[p]));
-                assert (srch_unres[p] == (exp_valid[p] && exp_unres[p]));
+        if (SEARCH) begin : g_search
+            // ================================================================
+            // Property: unresolved flag and bound of the search
+            // ================================================================
+            always_comb begin
+                if (!rst) begin
+                    assert (srch_unres[p] == (exp_valid[p] && exp_unres_seen[p]));
+                    assert (srch_bound[p*3+:3] == (exp_valid[p] ? exp_bound[p] : 3'd0));
+                end
+            end
+        end else begin : g_forward
+            // ================================================================
+            // Property: forwarding picks the youngest older covering store
+            // ================================================================
+            always_comb begin
+                if (!rst) begin
+                    assert (srch_fwd[p] == (exp_valid[p] && exp_fwd[p]));
+                    assert (!srch_fwd[p] || (srch_data[p*XLEN+:XLEN] == exp_data[p]));
+                    assert (srch_wait[p] == (exp_valid[p] && exp_found[p] && !exp_fwd[p]));
+                    assert (!srch_wait[p] || (srch_wait_ptr[p*3+:3] == exp_ptr[p]));
+                    assert (srch_unres[p] == (exp_valid[p] && exp_unres[p]));
+                end
             end
         end
     end
