@@ -251,7 +251,7 @@ place, and the rows name what it showed.
      - Split ``ld`` at X+60: the first half bypasses an unresolved ``sw`` to X+60, and the second half forwards from a ``sw`` to X+64 with a later bound. Keeping the second half's bound and flag leaves the first store's bytes unchecked.
      - Data corruption
      - A split load keeps the older bound of its halves and the OR of their unresolved flags.
-     - ``top.achk_dr16.rvwmo.143`` and ``top.achk_dr16.tso.144`` (the late store early, and in S2 during either half's search). Model ``lsu_pipe``, in which the second half's rule commits stale bytes when the store resolves during the second half's search.
+     - ``top.achk_dr16.rvwmo.143`` and ``top.achk_dr16.tso.144`` (the late store early, and in S2 during either half's search). Model ``lsu_pipe``, in which the second half's rule commits stale bytes when the store resolves during the second half's search. ``make formal``: job ``search`` proves each half's flag and bound on the store queue itself, including a store that resolves in S2 during a half's search, and job ``load_pipe`` proves on the load pipe itself that a split load writes the OR of its halves' flags and the older bound, with parks, re-issue and flushes between the halves. Their twins (``a_unres_flag``, ``a_unres_bound``, ``a_merge_split_flag``, ``a_merge_split_bound``) run in every top-level test.
    * - DR-17
      - The proof with the check on, as first worded, was too strong (a store older than the forwarding store need not cause a replay) and too weak (it kept the reordered condition, so in-order loads were unchecked), and a check that is on at reset breaks the requirements' property as worded.
      - Unsound proof
@@ -266,7 +266,7 @@ place, and the rows name what it showed.
      - A split ``sd`` at X+60 and a younger ``lw`` at X+64 issue together. The load's L2 search meets the store's first pass in S2 and counts the store as resolved, so the load reads stale bytes with its unresolved flag clear.
      - Data corruption
      - The same-cycle S2 compare counts a store as resolved only on its last pass.
-     - ``top.achk_dr19.rvwmo.145`` and ``top.achk_dr19.tso.146`` (load issued from one cycle before to two after the store), with the check off and on. Model ``lsu_pipe``, in which the first-pass rule commits stale bytes with the check off and on.
+     - ``top.achk_dr19.rvwmo.145`` and ``top.achk_dr19.tso.146`` (load issued from one cycle before to two after the store), with the check off and on. Model ``lsu_pipe``, in which the first-pass rule commits stale bytes with the check off and on. ``make formal``: job ``search`` proves the design's flag and bound at four entries, including a split store's first pass in S2 in the search cycle, and a copy without the last-pass rule fails it at step 5.
 
 The model also found the three faults below in forms of the check that the
 plan does not use. The first is the rule for wrapped loads that the review

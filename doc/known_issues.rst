@@ -139,8 +139,13 @@ corruption or hangs seen in any run.
    * - KW-24
      - The replay proofs model the load queue, the load pipes and the store
        queue search in their harness
-     - The design's own unresolved flag, bound, split merge and same-cycle S2
-       compare are proved only through the forwarding proof (flag) and checked
-       by the simulation assertions. The wrap marking in L1 to L3, SC, AMO, IO
-       and faulted store entries, and the full-width counter and table are not
-       in the proof (``formal/README.rst``).
+     - The design's own unresolved flag and bound are proved on the store
+       queue with its store-address pipe at four entries (job ``search``),
+       the pick among groups of the search at sixteen entries
+       (``search_groups``), and the merge of a split load's halves on one
+       load pipe (``load_pipe``). These proofs are not joined to the replay
+       proofs, so the path from the search to the replay unit is checked
+       whole only in simulation. The pick among groups at 64 entries, the SQ
+       resolve event, the wrap marking in L1 to L3, SC, AMO, IO and faulted
+       entries in the replay proofs, and the full-width counter and table are
+       in no proof (``formal/README.rst``).
