@@ -121,6 +121,13 @@ cycle, which takes 512 cycles. Predictions made during a sweep remain hints. A
 value of 0 stops the periodic clear. A sweep also runs after reset, because the
 table contents are not reset, and no prediction is made until it has finished.
 
+Each SSIT bank is read once per allocation cycle. When an earlier access of the
+same group, or a training read, has taken the bank, an access takes its entry
+from a flop copy of the last eight SSIT entries written by training, and goes
+unpredicted only when its entry is not among them. The sweep drops a copy when
+it clears the copy's row. PRED_CONFLICT counts every cycle in which a bank was
+asked twice, whether or not a copy served the access.
+
 3.5 CNT_CTRL
 ------------
 

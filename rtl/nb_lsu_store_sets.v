@@ -57,6 +57,9 @@ module nb_lsu_store_sets #(
     localparam ENTRY_W = ID_W + 1;
     localparam PC_W = `NB_XLEN;
 
+    localparam RECENT = 8;
+    localparam RECENT_W = 3;
+
     localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
 
     // training steps
@@ -118,19 +121,35 @@ module nb_lsu_store_sets #(
     assign train_row     = train_on_load ? train_ld_row_reg : train_st_row_reg;
 
     // ========================================================================
+    // Recent training writes
+    // ========================================================================
+    // Flop copies of the last trained SSIT entries serve an access that lost
+    // its bank, because a load and its store often share a bank and a group.
+    reg  [  RECENT-1:0] recent_valid_reg;
+    reg  [   IDX_W-1:0] recent_index_reg  [0:RECENT-1];
+    reg  [ ENTRY_W-1:0] recent_entry_reg  [0:RECENT-1];
+    reg  [RECENT_W-1:0] recent_victim_reg;
+
+    // ========================================================================
     // Allocation: bank arbitration and SSIT read
     // ========================================================================
-    wire [ SLOTS-1:0] access;
-    wire [ SLOTS-1:0] granted;
-    wire [BANK_W-1:0] slot_bank[0:SLOTS-1];
-    wire [ ROW_W-1:0] slot_row [0:SLOTS-1];
+    wire [   SLOTS-1:0] access;
+    wire [   SLOTS-1:0] granted;
+    wire [   SLOTS-1:0] served;
+    wire [ ENTRY_W-1:0] slot_recent_entry [ 0:SLOTS-1];
+    wire [  BANK_W-1:0] slot_bank         [ 0:SLOTS-1];
+    wire [   ROW_W-1:0] slot_row          [ 0:SLOTS-1];
 
     genvar slot;
     genvar other;
     generate
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_access
-            wire [ROW_W+2:1] pc = alloc_pc[slot*PC_W+1+:ROW_W+2];
-            wire [SLOTS-1:0] earlier_same_bank;
+            wire    [  ROW_W+2:1] pc = alloc_pc[slot*PC_W+1+:ROW_W+2];
+            wire    [  IDX_W-1:0] index;
+            wire    [  SLOTS-1:0] earlier_same_bank;
+            reg                   recent_hit;
+            reg     [ENTRY_W-1:0] recent_entry;
+            integer               r;
 
             assign slot_bank[slot] = pc_bank(pc[4:1]);
             assign slot_row[slot]  = pc[ROW_W+2:3];
@@ -148,7 +167,23 @@ module nb_lsu_store_sets #(
             assign granted[slot] = access[slot] & ~(|earlier_same_bank) &
                                    ~(train_read && (train_bank == slot_bank[slot]));
 
-            assign alloc_ssit[slot*IDX_W+:IDX_W] = ssit_index(slot_bank[slot], slot_row[slot]);
+            assign index = ssit_index(slot_bank[slot], slot_row[slot]);
+            assign alloc_ssit[slot*IDX_W+:IDX_W] = index;
+
+            // recent copy of the entry
+            always @(*) begin
+                recent_hit   = 1'b0;
+                recent_entry = {ENTRY_W{1'b0}};
+                for (r = 0; r < RECENT; r = r + 1) begin
+                    if (recent_valid_reg[r] && (recent_index_reg[r] == index)) begin
+                        recent_hit   = 1'b1;
+                        recent_entry = recent_entry_reg[r];
+                    end
+                end
+            end
+
+            assign served[slot]            = granted[slot] | (access[slot] & recent_hit);
+            assign slot_recent_entry[slot] = recent_entry;
         end
     endgenerate
 
@@ -217,9 +252,11 @@ module nb_lsu_store_sets #(
     // ========================================================================
     reg     [   SLOTS-1:0] look_ld_reg;
     reg     [   SLOTS-1:0] look_st_reg;
-    reg     [  BANK_W-1:0] look_bank_reg  [0:SLOTS-1];
-    reg     [LQ_IDX_W-1:0] look_lq_idx_reg[0:SLOTS-1];
-    reg     [SQ_PTR_W-1:0] look_sq_ptr_reg[0:SLOTS-1];
+    reg     [   SLOTS-1:0] look_recent_reg;
+    reg     [ ENTRY_W-1:0] look_recent_entry_reg[0:SLOTS-1];
+    reg     [  BANK_W-1:0] look_bank_reg        [0:SLOTS-1];
+    reg     [LQ_IDX_W-1:0] look_lq_idx_reg      [0:SLOTS-1];
+    reg     [SQ_PTR_W-1:0] look_sq_ptr_reg      [0:SLOTS-1];
 
     integer                s;
     always @(posedge clk) begin
@@ -227,16 +264,18 @@ module nb_lsu_store_sets #(
             look_ld_reg <= {SLOTS{1'b0}};
             look_st_reg <= {SLOTS{1'b0}};
         end else begin
-            look_ld_reg <= granted & alloc_ld;
-            look_st_reg <= granted & alloc_st;
+            look_ld_reg <= served & alloc_ld;
+            look_st_reg <= served & alloc_st;
         end
     end
 
     always @(posedge clk) begin
         for (s = 0; s < SLOTS; s = s + 1) begin
-            look_bank_reg[s]   <= slot_bank[s];
-            look_lq_idx_reg[s] <= alloc_lq_idx[s*LQ_IDX_W+:LQ_IDX_W];
-            look_sq_ptr_reg[s] <= alloc_sq_ptr[s*SQ_PTR_W+:SQ_PTR_W];
+            look_bank_reg[s]         <= slot_bank[s];
+            look_recent_reg[s]       <= ~granted[s];
+            look_recent_entry_reg[s] <= slot_recent_entry[s];
+            look_lq_idx_reg[s]       <= alloc_lq_idx[s*LQ_IDX_W+:LQ_IDX_W];
+            look_sq_ptr_reg[s]       <= alloc_sq_ptr[s*SQ_PTR_W+:SQ_PTR_W];
         end
     end
 
@@ -257,7 +296,8 @@ module nb_lsu_store_sets #(
             reg     [SQ_PTR_W-1:0] bypass_ptr;
             integer                j;
 
-            assign look_entry[slot] = bank_rd_data[look_bank_reg[slot]];
+            assign look_entry[slot] = look_recent_reg[slot] ? look_recent_entry_reg[slot] :
+                                      bank_rd_data[look_bank_reg[slot]];
             assign look_id[slot] = look_entry[slot][ID_W-1:0];
             assign look_in_set[slot] = (look_ld_reg[slot] | look_st_reg[slot]) &
                                        look_entry[slot][ID_W] & init_done_reg;
@@ -408,6 +448,53 @@ module nb_lsu_store_sets #(
         end
         if (train_step_reg == TR_WRITE_ST) begin
             train_id_reg <= train_id_next;
+        end
+    end
+
+    // ========================================================================
+    // Recent training writes: update
+    // ========================================================================
+    // A write to an index already held updates it in place, any other takes
+    // the next entry in turn. The sweep drops entries as it clears their row.
+    wire    [ IDX_W-1:0] train_index = ssit_index(train_bank, train_row);
+    reg     [RECENT-1:0] recent_match;
+    reg     [RECENT-1:0] recent_take;
+    integer              m;
+
+    always @(*) begin
+        for (m = 0; m < RECENT; m = m + 1) begin
+            recent_match[m] = recent_valid_reg[m] && (recent_index_reg[m] == train_index);
+        end
+        for (m = 0; m < RECENT; m = m + 1) begin
+            recent_take[m] = (|recent_match) ? recent_match[m] :
+                                               (recent_victim_reg == m[RECENT_W-1:0]);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            recent_valid_reg  <= {RECENT{1'b0}};
+            recent_victim_reg <= {RECENT_W{1'b0}};
+        end else if (train_write) begin
+            if (!(|recent_match)) begin
+                recent_valid_reg[recent_victim_reg] <= 1'b1;
+                recent_victim_reg                   <= recent_victim_reg + 1'b1;
+            end
+        end else if (sweep_active_reg) begin
+            for (m = 0; m < RECENT; m = m + 1) begin
+                if (recent_index_reg[m][ROW_W-1:0] == sweep_row_reg) begin
+                    recent_valid_reg[m] <= 1'b0;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        for (m = 0; m < RECENT; m = m + 1) begin
+            if (train_write && recent_take[m]) begin
+                recent_index_reg[m] <= train_index;
+                recent_entry_reg[m] <= train_wr_entry;
+            end
         end
     end
 

@@ -79,10 +79,20 @@ module tb_store_sets;
     // Training reads the load entry one cycle after the request and the
     // store entry the cycle after, writes the store entry in the third cycle
     // and the load entry in the fourth, and drops requests meanwhile.
+    // The last eight indices written by training keep a copy of their entry,
+    // which serves an access that lost its bank. A write to a held index
+    // updates it, any other replaces the entries in turn.
     bit                  ssit_valid         [SSIT];
     logic [         5:0] ssit_id            [SSIT];
     bit                  lfst_valid         [LFST];
     logic [SQ_PTR_W-1:0] lfst_ptr           [LFST];
+
+    localparam RECENT = 8;
+    bit                  recent_valid       [RECENT];
+    logic [   IDX_W-1:0] recent_index       [RECENT];
+    bit                  recent_set         [RECENT];
+    logic [         5:0] recent_id          [RECENT];
+    int                  recent_victim;
 
     bit                  look_ld            [   4];
     bit                  look_st            [   4];
@@ -109,6 +119,7 @@ module tb_store_sets;
     int                  predictions;
     int                  bypass_predictions;
     int                  conflicts;
+    int                  served_conflicts;
     int                  trainings;
 
     function automatic logic [63:0] pc_for(input int bank, input int row);
@@ -122,6 +133,26 @@ module tb_store_sets;
         return {bank, pc[11:3]};
     endfunction
 
+    function automatic int recent_find(input logic [IDX_W-1:0] idx);
+        for (int i = 0; i < RECENT; i++) if (recent_valid[i] && recent_index[i] == idx) return i;
+        return -1;
+    endfunction
+
+    function automatic void table_write(input logic [IDX_W-1:0] idx, input logic [5:0] id);
+        int at;
+        ssit_valid[idx] = 1;
+        ssit_id[idx]    = id;
+        at              = recent_find(idx);
+        if (at < 0) begin
+            at            = recent_victim;
+            recent_victim = (recent_victim + 1) % RECENT;
+        end
+        recent_valid[at] = 1;
+        recent_index[at] = idx;
+        recent_set[at]   = 1;
+        recent_id[at]    = id;
+    endfunction
+
     task automatic fail(input string what);
         errors++;
         if (errors <= 20) $display("%0t ERROR %s", $time, what);
@@ -130,6 +161,8 @@ module tb_store_sets;
     task automatic model_reset();
         foreach (ssit_valid[i]) ssit_valid[i] = 0;
         foreach (lfst_valid[i]) lfst_valid[i] = 0;
+        foreach (recent_valid[i]) recent_valid[i] = 0;
+        recent_victim = 0;
         foreach (look_ld[i]) begin
             look_ld[i] = 0;
             look_st[i] = 0;
@@ -145,6 +178,7 @@ module tb_store_sets;
     task automatic step();
         bit                  granted      [   4];
         bit                  access       [   4];
+        int                  recent_at    [   4];
         logic [   IDX_W-1:0] idx          [   4];
         bit                  exp_conflict;
         bit                  exp_valid;
@@ -165,7 +199,11 @@ module tb_store_sets;
             granted[k] = access[k] && (int'(idx[k][10:9]) != train_bank);
             for (int j = 0; j < k; j++)
             if (access[j] && idx[j][10:9] == idx[k][10:9]) granted[k] = 0;
-            if (access[k] && !granted[k]) exp_conflict = 1;
+            recent_at[k] = recent_find(idx[k]);
+            if (access[k] && !granted[k]) begin
+                exp_conflict = 1;
+                if (recent_at[k] >= 0) served_conflicts++;
+            end
             if (alloc_ssit[k*IDX_W+:IDX_W] !== idx[k]) fail("alloc ssit index");
         end
         if (cnt_conflict !== exp_conflict) fail("conflict flag");
@@ -237,10 +275,16 @@ module tb_store_sets;
 
         // table reads happen before this cycle's writes
         for (int k = 0; k < 4; k++) begin
-            look_ld[k]  = granted[k] && alloc_ld[k];
-            look_st[k]  = granted[k] && alloc_st[k];
+            bit served;
+            served      = granted[k] || (access[k] && recent_at[k] >= 0);
+            look_ld[k]  = served && alloc_ld[k];
+            look_st[k]  = served && alloc_st[k];
             look_set[k] = ssit_valid[idx[k]];
             look_id[k]  = ssit_id[idx[k]];
+            if (!granted[k] && recent_at[k] >= 0) begin
+                look_set[k] = recent_set[recent_at[k]];
+                look_id[k]  = recent_id[recent_at[k]];
+            end
             look_lq[k]  = alloc_lq_idx[k*LQ_IDX_W+:LQ_IDX_W];
             look_sq[k]  = alloc_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W];
         end
@@ -273,14 +317,12 @@ module tb_store_sets;
                     train_target = new_id;
                     new_id++;
                 end
-                ssit_valid[train_st_idx] = 1;
-                ssit_id[train_st_idx]    = train_target;
-                train_step               = 4;
+                table_write(train_st_idx, train_target);
+                train_step = 4;
             end
             default: begin
-                ssit_valid[train_ld_idx] = 1;
-                ssit_id[train_ld_idx]    = train_target;
-                train_step               = 0;
+                table_write(train_ld_idx, train_target);
+                train_step = 0;
             end
         endcase
     endtask
@@ -370,6 +412,7 @@ module tb_store_sets;
         predictions        = 0;
         bypass_predictions = 0;
         conflicts          = 0;
+        served_conflicts   = 0;
         trainings          = 0;
         model_reset();
 
@@ -456,7 +499,27 @@ module tb_store_sets;
         step();
         idle_inputs();
 
-        // a second access to one bank goes unpredicted
+        // a second access to one bank takes a recently trained entry
+        count_before = conflicts;
+        #1;
+        drive_slot(0, 0, pc_for(1, 7));
+        drive_slot(1, 1, store_pc[0]);
+        drive_slot(2, 0, load_pc[0]);
+        step();
+        idle_inputs();
+        if (conflicts == count_before) fail("bank conflict not flagged");
+        expect_mask = 4'b0100;
+        cycle(0, 0, 0);
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+
+        // eight later training writes push it out, so it goes unpredicted
+        train_pair(4, 4);
+        train_pair(5, 5);
+        train_pair(6, 6);
+        train_pair(7, 7);
         count_before = conflicts;
         #1;
         drive_slot(0, 0, pc_for(1, 7));
@@ -493,6 +556,7 @@ module tb_store_sets;
         repeat (600 + ROWS + 10) cycle(0, 0, 0);
         clear_period = 32'd0;
         foreach (ssit_valid[i]) ssit_valid[i] = 0;
+        foreach (recent_valid[i]) recent_valid[i] = 0;
         group2(1, 3, 0, 3);
         expect_mask = 4'b0000;
         cycle(0, 0, 0);
@@ -511,10 +575,10 @@ module tb_store_sets;
         idle_inputs();
         cycle(0, 0, 0);
 
-        $display("predictions %0d bypass %0d conflicts %0d trainings %0d", predictions,
-                 bypass_predictions, conflicts, trainings);
+        $display("predictions %0d bypass %0d conflicts %0d (%0d served) trainings %0d",
+                 predictions, bypass_predictions, conflicts, served_conflicts, trainings);
         if (errors != 0) $fatal(1, "FAIL tb_store_sets with %0d errors", errors);
-        if (predictions < 100 || bypass_predictions < 10 || trainings < 50)
+        if (predictions < 100 || bypass_predictions < 10 || trainings < 50 || served_conflicts < 50)
             $fatal(1, "FAIL tb_store_sets stimulus too thin");
         $display("PASS tb_store_sets");
         $finish;
