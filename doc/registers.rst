@@ -121,12 +121,19 @@ cycle, which takes 512 cycles. Predictions made during a sweep remain hints. A
 value of 0 stops the periodic clear. A sweep also runs after reset, because the
 table contents are not reset, and no prediction is made until it has finished.
 
-Each SSIT bank is read once per allocation cycle. When an earlier access of the
-same group, or a training read, has taken the bank, an access takes its entry
-from a flop copy of the last eight SSIT entries written by training, and goes
-unpredicted only when its entry is not among them. The sweep drops a copy when
-it clears the copy's row. PRED_CONFLICT counts every cycle in which a bank was
-asked twice, whether or not a copy served the access.
+A squash that trains the predictor writes the load and store entries of its
+store set. Allocation groups see them from the third cycle after the squash
+(``m_squash_valid``) when the two entries sit in different SSIT banks, and from
+the fourth when they share a bank. A squash that arrives while a training is in
+progress does not train.
+
+Each SSIT bank is read once per allocation cycle. The last eight SSIT entries
+written by training are also kept in flops, and an access whose entry is among
+them takes it from there. Any other access that meets a bank already taken in
+its group, by an earlier access or by a training read, goes unpredicted. The
+sweep drops a kept entry when it clears the entry's row. PRED_CONFLICT counts
+every cycle in which a bank was asked twice, whether or not a kept entry served
+the access.
 
 3.5 CNT_CTRL
 ------------

@@ -95,6 +95,7 @@ module nb_lsu_store_sets #(
     // Training and sweep control
     // ========================================================================
     reg  [        2:0] train_step_reg;
+    reg                train_split_reg;
     reg  [ BANK_W-1:0] train_ld_bank_reg;
     reg  [  ROW_W-1:0] train_ld_row_reg;
     reg  [ BANK_W-1:0] train_st_bank_reg;
@@ -108,23 +109,45 @@ module nb_lsu_store_sets #(
     reg                init_done_reg;
     reg  [       31:0] period_count_reg;
 
-    wire               train_read;
+    // Entries in two banks are read together and written together, so that
+    // they are ready for the first pair allocated after the squash flush.
+    wire               train_start;
+    wire               req_split;
+    wire               ld_read;
+    wire               st_read;
+    wire               st_write;
+    wire               ld_write;
+    wire               ld_write_late;
     wire               train_write;
-    wire               train_on_load;
-    wire [ BANK_W-1:0] train_bank;
-    wire [  ROW_W-1:0] train_row;
+    wire [  BANKS-1:0] train_read_bank;
+    wire               sweep_write;
 
-    assign train_read    = (train_step_reg == TR_READ_LD) || (train_step_reg == TR_READ_ST);
-    assign train_write   = (train_step_reg == TR_WRITE_ST) || (train_step_reg == TR_WRITE_LD);
-    assign train_on_load = (train_step_reg == TR_READ_LD) || (train_step_reg == TR_WRITE_LD);
-    assign train_bank    = train_on_load ? train_ld_bank_reg : train_st_bank_reg;
-    assign train_row     = train_on_load ? train_ld_row_reg : train_st_row_reg;
+    assign train_start = (train_step_reg == TR_IDLE) && train_valid && enable && init_done_reg;
+    assign req_split = (train_load_ssit[ROW_W+:BANK_W] != train_store_ssit[ROW_W+:BANK_W]);
+    assign ld_read = (train_step_reg == TR_READ_LD);
+    assign st_read = (ld_read && train_split_reg) || (train_step_reg == TR_READ_ST);
+    assign st_write = (train_step_reg == TR_WRITE_ST);
+    assign ld_write_late = (train_step_reg == TR_WRITE_LD);
+    assign ld_write = (st_write && train_split_reg) || ld_write_late;
+    assign train_write = st_write || ld_write;
+    assign sweep_write = sweep_active_reg & ~train_write;
+
+    genvar read_bank;
+    generate
+        for (read_bank = 0; read_bank < BANKS; read_bank = read_bank + 1) begin : g_train_read
+            assign train_read_bank[read_bank] =
+                (ld_read && (train_ld_bank_reg == read_bank)) ||
+                (st_read && (train_st_bank_reg == read_bank));
+        end
+    endgenerate
 
     // ========================================================================
     // Recent training writes
     // ========================================================================
     // Flop copies of the last trained SSIT entries serve an access that lost
     // its bank, because a load and its store often share a bank and a group.
+    // A copy is taken ahead of the bank, because it is written with both
+    // entries of a training at once and the second bank write may lag.
     reg  [  RECENT-1:0] recent_valid_reg;
     reg  [   IDX_W-1:0] recent_index_reg  [0:RECENT-1];
     reg  [ ENTRY_W-1:0] recent_entry_reg  [0:RECENT-1];
@@ -136,6 +159,7 @@ module nb_lsu_store_sets #(
     wire [   SLOTS-1:0] access;
     wire [   SLOTS-1:0] granted;
     wire [   SLOTS-1:0] served;
+    wire [   SLOTS-1:0] slot_recent_hit;
     wire [ ENTRY_W-1:0] slot_recent_entry [ 0:SLOTS-1];
     wire [  BANK_W-1:0] slot_bank         [ 0:SLOTS-1];
     wire [   ROW_W-1:0] slot_row          [ 0:SLOTS-1];
@@ -165,7 +189,7 @@ module nb_lsu_store_sets #(
             end
 
             assign granted[slot] = access[slot] & ~(|earlier_same_bank) &
-                                   ~(train_read && (train_bank == slot_bank[slot]));
+                                   ~train_read_bank[slot_bank[slot]];
 
             assign index = ssit_index(slot_bank[slot], slot_row[slot]);
             assign alloc_ssit[slot*IDX_W+:IDX_W] = index;
@@ -184,6 +208,7 @@ module nb_lsu_store_sets #(
 
             assign served[slot]            = granted[slot] | (access[slot] & recent_hit);
             assign slot_recent_entry[slot] = recent_entry;
+            assign slot_recent_hit[slot]   = recent_hit;
         end
     endgenerate
 
@@ -207,27 +232,36 @@ module nb_lsu_store_sets #(
 
             always @(*) begin
                 rd_en   = 1'b0;
-                rd_addr = train_row;
+                rd_addr = train_st_row_reg;
                 for (k = 0; k < SLOTS; k = k + 1) begin
                     if (granted[k] && (slot_bank[k] == bank)) begin
                         rd_en   = 1'b1;
                         rd_addr = slot_row[k];
                     end
                 end
-                if (train_read && (train_bank == bank)) begin
+                if (ld_read && (train_ld_bank_reg == bank)) begin
                     rd_en   = 1'b1;
-                    rd_addr = train_row;
+                    rd_addr = train_ld_row_reg;
+                end
+                if (st_read && (train_st_bank_reg == bank)) begin
+                    rd_en   = 1'b1;
+                    rd_addr = train_st_row_reg;
                 end
             end
 
             // a training write pauses the sweep in every bank
             always @(*) begin
-                wr_en   = sweep_active_reg & ~train_write;
+                wr_en   = sweep_write;
                 wr_addr = sweep_row_reg;
                 wr_data = {ENTRY_W{1'b0}};
-                if (train_write && (train_bank == bank)) begin
+                if (st_write && (train_st_bank_reg == bank)) begin
                     wr_en   = 1'b1;
-                    wr_addr = train_row;
+                    wr_addr = train_st_row_reg;
+                    wr_data = train_wr_entry;
+                end
+                if (ld_write && (train_ld_bank_reg == bank)) begin
+                    wr_en   = 1'b1;
+                    wr_addr = train_ld_row_reg;
                     wr_data = train_wr_entry;
                 end
             end
@@ -272,7 +306,7 @@ module nb_lsu_store_sets #(
     always @(posedge clk) begin
         for (s = 0; s < SLOTS; s = s + 1) begin
             look_bank_reg[s]         <= slot_bank[s];
-            look_recent_reg[s]       <= ~granted[s];
+            look_recent_reg[s]       <= slot_recent_hit[s];
             look_recent_entry_reg[s] <= slot_recent_entry[s];
             look_lq_idx_reg[s]       <= alloc_lq_idx[s*LQ_IDX_W+:LQ_IDX_W];
             look_sq_ptr_reg[s]       <= alloc_sq_ptr[s*SQ_PTR_W+:SQ_PTR_W];
@@ -378,13 +412,17 @@ module nb_lsu_store_sets #(
     // Store-set assignment after Chrysos and Emer, "Memory Dependence
     // Prediction using Store Sets", section 3: a new set when neither has
     // one, the existing set when one has, and the smaller id when both have.
+    // the load entry was read with the store entry when the banks differ
     wire [ENTRY_W-1:0] train_st_entry = bank_rd_data[train_st_bank_reg];
-    wire               train_ld_has = train_ld_entry_reg[ID_W];
+    wire [ENTRY_W-1:0] train_ld_entry;
+    wire               train_ld_has = train_ld_entry[ID_W];
     wire               train_st_has = train_st_entry[ID_W];
-    wire [   ID_W-1:0] train_ld_id = train_ld_entry_reg[ID_W-1:0];
+    wire [   ID_W-1:0] train_ld_id = train_ld_entry[ID_W-1:0];
     wire [   ID_W-1:0] train_st_id = train_st_entry[ID_W-1:0];
     reg  [   ID_W-1:0] train_id_next;
     wire               train_new_set = ~train_ld_has & ~train_st_has;
+
+    assign train_ld_entry = train_split_reg ? bank_rd_data[train_ld_bank_reg] : train_ld_entry_reg;
 
     always @(*) begin
         if (train_ld_has && train_st_has) begin
@@ -408,23 +446,28 @@ module nb_lsu_store_sets #(
     // training only follows a squash and the table is a hint.
     always @(posedge clk) begin
         if (rst) begin
-            train_step_reg <= TR_IDLE;
-            new_id_reg     <= {ID_W{1'b0}};
+            train_step_reg  <= TR_IDLE;
+            train_split_reg <= 1'b0;
+            new_id_reg      <= {ID_W{1'b0}};
         end else begin
+            if (train_step_reg == TR_IDLE) begin
+                train_split_reg <= req_split;
+            end
+
             case (train_step_reg)
                 TR_IDLE: begin
-                    if (train_valid && enable && init_done_reg) begin
+                    if (train_start) begin
                         train_step_reg <= TR_READ_LD;
                     end
                 end
                 TR_READ_LD: begin
-                    train_step_reg <= TR_READ_ST;
+                    train_step_reg <= train_split_reg ? TR_WRITE_ST : TR_READ_ST;
                 end
                 TR_READ_ST: begin
                     train_step_reg <= TR_WRITE_ST;
                 end
                 TR_WRITE_ST: begin
-                    train_step_reg <= TR_WRITE_LD;
+                    train_step_reg <= train_split_reg ? TR_IDLE : TR_WRITE_LD;
                     if (train_new_set) begin
                         new_id_reg <= new_id_reg + 1'b1;
                     end
@@ -454,33 +497,59 @@ module nb_lsu_store_sets #(
     // ========================================================================
     // Recent training writes: update
     // ========================================================================
-    // A write to an index already held updates it in place, any other takes
-    // the next entry in turn. The sweep drops entries as it clears their row.
-    wire    [ IDX_W-1:0] train_index = ssit_index(train_bank, train_row);
-    reg     [RECENT-1:0] recent_match;
-    reg     [RECENT-1:0] recent_take;
-    integer              m;
+    // Both entries of a training are copied in its store-write cycle, the
+    // store entry first. A write to an index already held updates it in
+    // place, any other takes the next entry in turn. The sweep drops a copy
+    // as it clears its row.
+    wire    [   IDX_W-1:0] st_index;
+    wire    [   IDX_W-1:0] ld_index;
+    reg     [  RECENT-1:0] st_match;
+    reg     [  RECENT-1:0] st_take;
+    reg     [  RECENT-1:0] mid_valid;
+    reg     [   IDX_W-1:0] mid_index   [0:RECENT-1];
+    reg     [  RECENT-1:0] ld_match;
+    reg     [  RECENT-1:0] ld_take;
+    wire    [RECENT_W-1:0] mid_victim;
+    wire    [RECENT_W-1:0] victim_next;
+    integer                m;
 
+    assign st_index = ssit_index(train_st_bank_reg, train_st_row_reg);
+    assign ld_index = ssit_index(train_ld_bank_reg, train_ld_row_reg);
+
+    // store entry
     always @(*) begin
         for (m = 0; m < RECENT; m = m + 1) begin
-            recent_match[m] = recent_valid_reg[m] && (recent_index_reg[m] == train_index);
+            st_match[m] = recent_valid_reg[m] && (recent_index_reg[m] == st_index);
         end
         for (m = 0; m < RECENT; m = m + 1) begin
-            recent_take[m] = (|recent_match) ? recent_match[m] :
-                                               (recent_victim_reg == m[RECENT_W-1:0]);
+            st_take[m]   = (|st_match) ? st_match[m] : (recent_victim_reg == m[RECENT_W-1:0]);
+            mid_valid[m] = recent_valid_reg[m] | st_take[m];
+            mid_index[m] = st_take[m] ? st_index : recent_index_reg[m];
         end
     end
+
+    assign mid_victim = recent_victim_reg + {{(RECENT_W - 1) {1'b0}}, ~(|st_match)};
+
+    // load entry
+    always @(*) begin
+        for (m = 0; m < RECENT; m = m + 1) begin
+            ld_match[m] = mid_valid[m] && (mid_index[m] == ld_index);
+        end
+        for (m = 0; m < RECENT; m = m + 1) begin
+            ld_take[m] = (|ld_match) ? ld_match[m] : (mid_victim == m[RECENT_W-1:0]);
+        end
+    end
+
+    assign victim_next = mid_victim + {{(RECENT_W - 1) {1'b0}}, ~(|ld_match)};
 
     always @(posedge clk) begin
         if (rst) begin
             recent_valid_reg  <= {RECENT{1'b0}};
             recent_victim_reg <= {RECENT_W{1'b0}};
-        end else if (train_write) begin
-            if (!(|recent_match)) begin
-                recent_valid_reg[recent_victim_reg] <= 1'b1;
-                recent_victim_reg                   <= recent_victim_reg + 1'b1;
-            end
-        end else if (sweep_active_reg) begin
+        end else if (st_write) begin
+            recent_valid_reg  <= mid_valid | ld_take;
+            recent_victim_reg <= victim_next;
+        end else if (sweep_write) begin
             for (m = 0; m < RECENT; m = m + 1) begin
                 if (recent_index_reg[m][ROW_W-1:0] == sweep_row_reg) begin
                     recent_valid_reg[m] <= 1'b0;
@@ -491,8 +560,8 @@ module nb_lsu_store_sets #(
 
     always @(posedge clk) begin
         for (m = 0; m < RECENT; m = m + 1) begin
-            if (train_write && recent_take[m]) begin
-                recent_index_reg[m] <= train_index;
+            if (st_write && (st_take[m] || ld_take[m])) begin
+                recent_index_reg[m] <= ld_take[m] ? ld_index : st_index;
                 recent_entry_reg[m] <= train_wr_entry;
             end
         end
@@ -504,7 +573,6 @@ module nb_lsu_store_sets #(
     // The first sweep runs out of reset, because the RAM contents are not
     // reset, and no prediction or training is made until it finishes.
     wire period_due = (clear_period != 32'd0) && (period_count_reg >= clear_period - 32'd1);
-    wire sweep_write = sweep_active_reg & ~train_write;
     wire sweep_last = sweep_write && (sweep_row_reg == LAST_ROW);
 
     always @(posedge clk) begin

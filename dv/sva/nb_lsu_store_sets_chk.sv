@@ -16,8 +16,8 @@ module nb_lsu_store_sets_chk #(
     input logic [          3:0] served,
     input logic [          3:0] recent_hit,
     input logic [  4*IDX_W-1:0] alloc_ssit,
-    input logic                 train_read,
-    input logic [          1:0] train_bank,
+    input logic [          3:0] train_read_bank,
+    input logic                 ld_write_late,
     input logic [          3:0] look_ld,
     input logic [          3:0] look_st,
     input logic [4*ENTRY_W-1:0] look_entry,
@@ -40,7 +40,7 @@ module nb_lsu_store_sets_chk #(
         // one read per bank, and none beside a training read
         a_one_read_per_bank :
         assert property (@(posedge clk) disable iff (rst)
-            $onehot0(bank_grant) && !(train_read && (train_bank == b) && (|bank_grant)));
+            $onehot0(bank_grant) && !(train_read_bank[b] && (|bank_grant)));
     end
 
     a_grant_needs_access :
@@ -70,19 +70,23 @@ module nb_lsu_store_sets_chk #(
         end
     end
 
-    // A copy equals the table: a slot that read its bank and also hit a copy
-    // sees the same entry from both one cycle later.
+    // A copy equals the table, except that the load entry of a training whose
+    // two entries share a bank reaches the table one cycle after its copy.
     for (genvar s = 0; s < 4; s++) begin : g_copy
         a_recent_equals_table :
         assert property (@(posedge clk) disable iff (rst)
-            (granted[s] && recent_hit[s]) |=>
+            (granted[s] && recent_hit[s] && !ld_write_late) |=>
             (look_ram_entry[s*ENTRY_W+:ENTRY_W] == look_recent_entry[s*ENTRY_W+:ENTRY_W]));
 
         a_lookup_uses_copy :
         assert property (@(posedge clk) disable iff (rst)
-            (served[s] && !granted[s]) |=>
+            (access[s] && recent_hit[s]) |=>
             (look_entry[s*ENTRY_W+:ENTRY_W] == look_recent_entry[s*ENTRY_W+:ENTRY_W]) &&
             (look_ld[s] || look_st[s]));
+
+        a_lookup_needs_read_or_copy :
+        assert property (@(posedge clk) disable iff (rst)
+            (access[s] && !granted[s] && !recent_hit[s]) |=> !(look_ld[s] || look_st[s]));
     end
 
 endmodule
@@ -102,8 +106,8 @@ bind nb_lsu_store_sets nb_lsu_store_sets_chk #(
     .recent_hit       ({g_access[3].recent_hit, g_access[2].recent_hit,
                         g_access[1].recent_hit, g_access[0].recent_hit}),
     .alloc_ssit       (alloc_ssit),
-    .train_read       (train_read),
-    .train_bank       (train_bank),
+    .train_read_bank  (train_read_bank),
+    .ld_write_late    (ld_write_late),
     .look_ld          (look_ld_reg),
     .look_st          (look_st_reg),
     .look_entry       ({look_entry[3], look_entry[2], look_entry[1], look_entry[0]}),

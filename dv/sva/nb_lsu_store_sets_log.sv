@@ -25,9 +25,10 @@ module nb_lsu_store_sets_log #(
     input logic [      4*LQ_IDX_W-1:0]   alloc_lq_idx,
     input logic [      4*SQ_PTR_W-1:0]   alloc_sq_ptr,
     input logic [4*`NB_SSIT_IDX_W-1:0]   alloc_ssit,
-    input logic [                   2:0] train_step,
-    input logic                          train_read,
-    input logic [                   1:0] train_bank,
+    input logic                          train_busy,
+    input logic [                   3:0] train_read_bank,
+    input logic                          train_entry_write,
+    input logic [         ENTRY_W-1:0]   train_entry,
     input logic                          train_valid,
     input logic [  `NB_SSIT_IDX_W-1:0]   train_load_ssit,
     input logic [  `NB_SSIT_IDX_W-1:0]   train_store_ssit,
@@ -51,8 +52,6 @@ module nb_lsu_store_sets_log #(
 
     localparam IDX_W = `NB_SSIT_IDX_W;
     localparam ID_W = ENTRY_W - 1;
-    localparam [2:0] TR_IDLE = 3'd0;
-    localparam [2:0] TR_WRITE_LD = 3'd4;
 
     // ========================================================================
     // State
@@ -76,14 +75,15 @@ module nb_lsu_store_sets_log #(
     // one open record per trained load, closed by its next instance
     typedef struct {
         int                   number;
-        logic [`NB_TAG_W-1:0] tag;
         logic [IDX_W-1:0]     load_ssit;
         logic [IDX_W-1:0]     store_ssit;
         bit                   trained;
-        bit                   refetched;
         bit                   watching;
         logic [LQ_IDX_W-1:0]  lq_idx;
         int                   flushes;
+        longint               squash_cycle;
+        longint               alloc_cycle;
+        bit                   early;
     } record_t;
 
     record_t records[$];
@@ -117,7 +117,7 @@ module nb_lsu_store_sets_log #(
                                  alloc_pc[o*`NB_XLEN+:`NB_XLEN]);
             end
         end
-        if (text == "" && train_read && (train_bank == bank)) text = "bank taken by a training read";
+        if (text == "" && train_read_bank[bank]) text = "bank taken by a training read";
         if (text == "" && !enable) text = "predictor off";
         return text;
     endfunction
@@ -125,8 +125,9 @@ module nb_lsu_store_sets_log #(
     function automatic void close(int r, string outcome);
         record_t rec;
         rec = records[r];
-        $display("PRED_LOG squash %0d next instance: lq %0d, %0d flushes since the squash, %s",
-                 rec.number, rec.lq_idx, rec.flushes, look_text[rec.lq_idx]);
+        $display("PRED_LOG squash %0d next instance: lq %0d, allocated %0d cycles after the squash%s, %0d flushes since, %s",
+                 rec.number, rec.lq_idx, rec.alloc_cycle - rec.squash_cycle,
+                 rec.early ? " before training ended" : "", rec.flushes, look_text[rec.lq_idx]);
         $display("PRED_LOG squash %0d outcome: %s", rec.number, outcome);
         records.delete(r);
     endfunction
@@ -157,16 +158,13 @@ module nb_lsu_store_sets_log #(
                     look_text[at]  = {read_text[at], ", no prediction"};
                     look_pred[at]  = 1'b0;
 
-                    // the squashed load comes back with its own tag and is skipped
+                    // the squashed load commits with the replayed value, so the next one is new
                     foreach (records[r]) begin
-                        if (records[r].trained && !records[r].watching &&
-                            (records[r].load_ssit == idx)) begin
-                            if (!records[r].refetched && (tag == records[r].tag)) begin
-                                records[r].refetched = 1'b1;
-                            end else begin
-                                records[r].watching = 1'b1;
-                                records[r].lq_idx   = at;
-                            end
+                        if (!records[r].watching && (records[r].load_ssit == idx)) begin
+                            records[r].early       = !records[r].trained;
+                            records[r].watching    = 1'b1;
+                            records[r].lq_idx      = at;
+                            records[r].alloc_cycle = cycle;
                         end
                     end
                 end
@@ -227,7 +225,7 @@ module nb_lsu_store_sets_log #(
                 record_t rec;
                 bit      dropped;
                 squash_count++;
-                dropped = (train_step != TR_IDLE) || !enable || !init_done;
+                dropped = train_busy || !enable || !init_done;
                 $display("PRED_LOG squash %0d at cycle %0d: load pc %h (ssit %h), store pc %h (ssit %h)",
                          squash_count, cycle, pc_of_tag[squash_tag], train_load_ssit,
                          pc_of_ssit[train_store_ssit], train_store_ssit);
@@ -246,24 +244,26 @@ module nb_lsu_store_sets_log #(
                     end
                 end
                 rec.number     = squash_count;
-                rec.tag        = squash_tag;
                 rec.load_ssit  = train_load_ssit;
                 rec.store_ssit = train_store_ssit;
                 rec.trained    = dropped;
-                rec.refetched  = 1'b0;
                 rec.watching   = 1'b0;
-                rec.lq_idx     = '0;
-                rec.flushes    = 0;
+                rec.lq_idx       = '0;
+                rec.flushes      = 0;
+                rec.squash_cycle = cycle;
+                rec.alloc_cycle  = 0;
+                rec.early        = 1'b0;
                 records.push_back(rec);
             end
 
-            // entries after training
-            if (train_step == TR_WRITE_LD) begin
+            // both entries are written with one value, copies and store bank first
+            if (train_entry_write) begin
                 foreach (records[r]) begin
                     if (!records[r].trained) begin
                         records[r].trained = 1'b1;
-                        $display("PRED_LOG squash %0d after training: load %s, store %s", records[r].number,
-                                 entry_text(bank_wr_data[records[r].load_ssit[IDX_W-1-:2]*ENTRY_W+:ENTRY_W]),
+                        $display("PRED_LOG squash %0d after training: load %s, store %s (was load %s, store %s)",
+                                 records[r].number, entry_text(train_entry), entry_text(train_entry),
+                                 entry_text(ssit_shadow[records[r].load_ssit]),
                                  entry_text(ssit_shadow[records[r].store_ssit]));
                     end
                 end
@@ -311,9 +311,10 @@ bind nb_lsu nb_lsu_store_sets_log #(
     .alloc_lq_idx    (lq_alloc_idx),
     .alloc_sq_ptr    (sq_alloc_ptr),
     .alloc_ssit      (alloc_ssit),
-    .train_step      (u_store_sets.train_step_reg),
-    .train_read      (u_store_sets.train_read),
-    .train_bank      (u_store_sets.train_bank),
+    .train_busy      (u_store_sets.train_step_reg != 3'd0),
+    .train_read_bank (u_store_sets.train_read_bank),
+    .train_entry_write(u_store_sets.st_write),
+    .train_entry     (u_store_sets.train_wr_entry),
     .train_valid     (train_valid),
     .train_load_ssit (train_load_ssit),
     .train_store_ssit(train_store_ssit),

@@ -76,16 +76,19 @@ module tb_store_sets;
     // Reference model
     // ========================================================================
     // Table index: bank PC[2:1] xor PC[4:3], row PC[11:3], index {bank, row}.
-    // Training reads the load entry one cycle after the request and the
-    // store entry the cycle after, writes the store entry in the third cycle
-    // and the load entry in the fourth, and drops requests meanwhile.
-    // The last eight indices written by training keep a copy of their entry,
-    // which serves an access that lost its bank. A write to a held index
-    // updates it, any other replaces the entries in turn.
-    bit                  ssit_valid         [SSIT];
-    logic [         5:0] ssit_id            [SSIT];
-    bit                  lfst_valid         [LFST];
-    logic [SQ_PTR_W-1:0] lfst_ptr           [LFST];
+    // Training reads the load entry in the cycle after the request. When the
+    // store entry sits in another bank it is read in the same cycle and both
+    // are written in the next. Otherwise the store entry is read in the next
+    // cycle, written in the one after, and the load entry written last.
+    // Requests are dropped while a training runs. The last eight indices
+    // written by training keep a copy of their entry, both entries of a
+    // training copied in its store-write cycle (store first), and a copy is
+    // used ahead of the table. A write to a held index updates it, any other
+    // replaces the entries in turn.
+    bit                  ssit_valid[SSIT];
+    logic [         5:0] ssit_id   [SSIT];
+    bit                  lfst_valid[LFST];
+    logic [SQ_PTR_W-1:0] lfst_ptr  [LFST];
 
     localparam RECENT = 8;
     bit                  recent_valid       [RECENT];
@@ -94,14 +97,15 @@ module tb_store_sets;
     logic [         5:0] recent_id          [RECENT];
     int                  recent_victim;
 
-    bit                  look_ld            [   4];
-    bit                  look_st            [   4];
-    bit                  look_set           [   4];
-    logic [         5:0] look_id            [   4];
-    logic [LQ_IDX_W-1:0] look_lq            [   4];
-    logic [SQ_PTR_W-1:0] look_sq            [   4];
+    bit                  look_ld            [     4];
+    bit                  look_st            [     4];
+    bit                  look_set           [     4];
+    logic [         5:0] look_id            [     4];
+    logic [LQ_IDX_W-1:0] look_lq            [     4];
+    logic [SQ_PTR_W-1:0] look_sq            [     4];
 
     int                  train_step;
+    bit                  train_split;
     logic [   IDX_W-1:0] train_ld_idx;
     logic [   IDX_W-1:0] train_st_idx;
     bit                  train_ld_has;
@@ -112,7 +116,7 @@ module tb_store_sets;
     logic [         5:0] new_id;
 
     logic [SQ_PTR_W-1:0] next_sq_ptr;
-    logic [SQ_PTR_W-1:0] live_stores        [   $];
+    logic [SQ_PTR_W-1:0] live_stores        [     $];
 
     int                  expect_mask;
     int                  errors;
@@ -138,11 +142,9 @@ module tb_store_sets;
         return -1;
     endfunction
 
-    function automatic void table_write(input logic [IDX_W-1:0] idx, input logic [5:0] id);
+    function automatic void recent_write(input logic [IDX_W-1:0] idx, input logic [5:0] id);
         int at;
-        ssit_valid[idx] = 1;
-        ssit_id[idx]    = id;
-        at              = recent_find(idx);
+        at = recent_find(idx);
         if (at < 0) begin
             at            = recent_victim;
             recent_victim = (recent_victim + 1) % RECENT;
@@ -185,18 +187,24 @@ module tb_store_sets;
         logic [SQ_PTR_W-1:0] exp_ptr;
         bit                  store_hit    [LFST];
         logic [SQ_PTR_W-1:0] store_ptr    [LFST];
-        int                  train_bank;
+        bit                  read_bank    [   4];
+        bit                  start;
 
         #1;
-        train_bank = (train_step == 1) ? int'(train_ld_idx[10:9]) :
-                     (train_step == 2) ? int'(train_st_idx[10:9]) : -1;
+        foreach (read_bank[b]) read_bank[b] = 0;
+        start = (train_step == 0) && train_valid && enable;
+        if (train_step == 1) begin
+            read_bank[train_ld_idx[10:9]] = 1;
+            if (train_split) read_bank[train_st_idx[10:9]] = 1;
+        end
+        if (train_step == 2) read_bank[train_st_idx[10:9]] = 1;
 
         // bank arbitration of this group
         exp_conflict = 0;
         for (int k = 0; k < 4; k++) begin
             idx[k]     = index_of(alloc_pc[k*64+:64]);
             access[k]  = enable && (alloc_ld[k] || alloc_st[k]);
-            granted[k] = access[k] && (int'(idx[k][10:9]) != train_bank);
+            granted[k] = access[k] && !read_bank[idx[k][10:9]];
             for (int j = 0; j < k; j++)
             if (access[j] && idx[j][10:9] == idx[k][10:9]) granted[k] = 0;
             recent_at[k] = recent_find(idx[k]);
@@ -281,27 +289,32 @@ module tb_store_sets;
             look_st[k]  = served && alloc_st[k];
             look_set[k] = ssit_valid[idx[k]];
             look_id[k]  = ssit_id[idx[k]];
-            if (!granted[k] && recent_at[k] >= 0) begin
+            if (recent_at[k] >= 0) begin
                 look_set[k] = recent_set[recent_at[k]];
                 look_id[k]  = recent_id[recent_at[k]];
             end
-            look_lq[k]  = alloc_lq_idx[k*LQ_IDX_W+:LQ_IDX_W];
-            look_sq[k]  = alloc_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W];
+            look_lq[k] = alloc_lq_idx[k*LQ_IDX_W+:LQ_IDX_W];
+            look_sq[k] = alloc_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W];
         end
 
         // training sequence
         case (train_step)
             0:
-            if (train_valid && enable) begin
+            if (start) begin
                 train_ld_idx = train_load_ssit;
                 train_st_idx = train_store_ssit;
+                train_split  = train_ld_idx[10:9] != train_st_idx[10:9];
                 train_step   = 1;
                 trainings++;
             end
             1: begin
                 train_ld_has = ssit_valid[train_ld_idx];
                 train_ld_id  = ssit_id[train_ld_idx];
-                train_step   = 2;
+                if (train_split) begin
+                    train_st_has = ssit_valid[train_st_idx];
+                    train_st_id  = ssit_id[train_st_idx];
+                end
+                train_step = train_split ? 3 : 2;
             end
             2: begin
                 train_st_has = ssit_valid[train_st_idx];
@@ -317,12 +330,20 @@ module tb_store_sets;
                     train_target = new_id;
                     new_id++;
                 end
-                table_write(train_st_idx, train_target);
-                train_step = 4;
+                ssit_valid[train_st_idx] = 1;
+                ssit_id[train_st_idx]    = train_target;
+                if (train_split) begin
+                    ssit_valid[train_ld_idx] = 1;
+                    ssit_id[train_ld_idx]    = train_target;
+                end
+                recent_write(train_st_idx, train_target);
+                recent_write(train_ld_idx, train_target);
+                train_step = train_split ? 0 : 4;
             end
             default: begin
-                table_write(train_ld_idx, train_target);
-                train_step = 0;
+                ssit_valid[train_ld_idx] = 1;
+                ssit_id[train_ld_idx]    = train_target;
+                train_step               = 0;
             end
         endcase
     endtask
@@ -530,6 +551,41 @@ module tb_store_sets;
         if (conflicts == count_before) fail("bank conflict not flagged");
         expect_mask = 4'b0000;
         cycle(0, 0, 0);
+
+        // a group three cycles after a request whose entries sit in two
+        // banks already sees the trained entries
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        #1;
+        train_valid      = 1'b1;
+        train_load_ssit  = index_of(load_pc[8]);
+        train_store_ssit = index_of(store_pc[8]);
+        step();
+        idle_inputs();
+        repeat (2) cycle(0, 0, 0);
+        group2(1, 8, 0, 8);
+        expect_mask = 4'b0010;
+        cycle(0, 0, 0);
+
+        // four cycles after a request whose entries share a bank
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        #1;
+        train_valid      = 1'b1;
+        train_load_ssit  = index_of(load_pc[9]);
+        train_store_ssit = index_of(store_pc[8]);
+        if (train_load_ssit[10:9] != train_store_ssit[10:9]) fail("same-bank pair not in one bank");
+        step();
+        idle_inputs();
+        repeat (3) cycle(0, 0, 0);
+        group2(1, 8, 0, 9);
+        expect_mask = 4'b0010;
+        cycle(0, 0, 0);
+        repeat (2) cycle(0, 0, 0);
 
         // disabled predictor makes no prediction
         enable = 1'b0;
