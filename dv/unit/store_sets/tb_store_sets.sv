@@ -76,22 +76,36 @@ module tb_store_sets;
     // Reference model
     // ========================================================================
     // Table index: bank PC[2:1] xor PC[4:3], row PC[11:3], index {bank, row}.
-    // Training reads the load entry one cycle after the request and the
-    // store entry the cycle after, writes the store entry in the third cycle
-    // and the load entry in the fourth, and drops requests meanwhile.
-    bit                  ssit_valid         [SSIT];
-    logic [         5:0] ssit_id            [SSIT];
-    bit                  lfst_valid         [LFST];
-    logic [SQ_PTR_W-1:0] lfst_ptr           [LFST];
+    // Training reads the load entry in the cycle after the request. When the
+    // store entry sits in another bank it is read in the same cycle and both
+    // are written in the next. Otherwise the store entry is read in the next
+    // cycle, written in the one after, and the load entry written last.
+    // Requests are dropped while a training runs. The last eight indices
+    // written by training keep a copy of their entry, both entries of a
+    // training copied in its store-write cycle (store first), and a copy is
+    // used ahead of the table. A write to a held index updates it, any other
+    // replaces the entries in turn.
+    bit                  ssit_valid[SSIT];
+    logic [         5:0] ssit_id   [SSIT];
+    bit                  lfst_valid[LFST];
+    logic [SQ_PTR_W-1:0] lfst_ptr  [LFST];
 
-    bit                  look_ld            [   4];
-    bit                  look_st            [   4];
-    bit                  look_set           [   4];
-    logic [         5:0] look_id            [   4];
-    logic [LQ_IDX_W-1:0] look_lq            [   4];
-    logic [SQ_PTR_W-1:0] look_sq            [   4];
+    localparam RECENT = 8;
+    bit                  recent_valid       [RECENT];
+    logic [   IDX_W-1:0] recent_index       [RECENT];
+    bit                  recent_set         [RECENT];
+    logic [         5:0] recent_id          [RECENT];
+    int                  recent_victim;
+
+    bit                  look_ld            [     4];
+    bit                  look_st            [     4];
+    bit                  look_set           [     4];
+    logic [         5:0] look_id            [     4];
+    logic [LQ_IDX_W-1:0] look_lq            [     4];
+    logic [SQ_PTR_W-1:0] look_sq            [     4];
 
     int                  train_step;
+    bit                  train_split;
     logic [   IDX_W-1:0] train_ld_idx;
     logic [   IDX_W-1:0] train_st_idx;
     bit                  train_ld_has;
@@ -102,13 +116,14 @@ module tb_store_sets;
     logic [         5:0] new_id;
 
     logic [SQ_PTR_W-1:0] next_sq_ptr;
-    logic [SQ_PTR_W-1:0] live_stores        [   $];
+    logic [SQ_PTR_W-1:0] live_stores        [     $];
 
     int                  expect_mask;
     int                  errors;
     int                  predictions;
     int                  bypass_predictions;
     int                  conflicts;
+    int                  served_conflicts;
     int                  trainings;
 
     function automatic logic [63:0] pc_for(input int bank, input int row);
@@ -122,6 +137,24 @@ module tb_store_sets;
         return {bank, pc[11:3]};
     endfunction
 
+    function automatic int recent_find(input logic [IDX_W-1:0] idx);
+        for (int i = 0; i < RECENT; i++) if (recent_valid[i] && recent_index[i] == idx) return i;
+        return -1;
+    endfunction
+
+    function automatic void recent_write(input logic [IDX_W-1:0] idx, input logic [5:0] id);
+        int at;
+        at = recent_find(idx);
+        if (at < 0) begin
+            at            = recent_victim;
+            recent_victim = (recent_victim + 1) % RECENT;
+        end
+        recent_valid[at] = 1;
+        recent_index[at] = idx;
+        recent_set[at]   = 1;
+        recent_id[at]    = id;
+    endfunction
+
     task automatic fail(input string what);
         errors++;
         if (errors <= 20) $display("%0t ERROR %s", $time, what);
@@ -130,6 +163,8 @@ module tb_store_sets;
     task automatic model_reset();
         foreach (ssit_valid[i]) ssit_valid[i] = 0;
         foreach (lfst_valid[i]) lfst_valid[i] = 0;
+        foreach (recent_valid[i]) recent_valid[i] = 0;
+        recent_victim = 0;
         foreach (look_ld[i]) begin
             look_ld[i] = 0;
             look_st[i] = 0;
@@ -145,27 +180,38 @@ module tb_store_sets;
     task automatic step();
         bit                  granted      [   4];
         bit                  access       [   4];
+        int                  recent_at    [   4];
         logic [   IDX_W-1:0] idx          [   4];
         bit                  exp_conflict;
         bit                  exp_valid;
         logic [SQ_PTR_W-1:0] exp_ptr;
         bit                  store_hit    [LFST];
         logic [SQ_PTR_W-1:0] store_ptr    [LFST];
-        int                  train_bank;
+        bit                  read_bank    [   4];
+        bit                  start;
 
         #1;
-        train_bank = (train_step == 1) ? int'(train_ld_idx[10:9]) :
-                     (train_step == 2) ? int'(train_st_idx[10:9]) : -1;
+        foreach (read_bank[b]) read_bank[b] = 0;
+        start = (train_step == 0) && train_valid && enable;
+        if (train_step == 1) begin
+            read_bank[train_ld_idx[10:9]] = 1;
+            if (train_split) read_bank[train_st_idx[10:9]] = 1;
+        end
+        if (train_step == 2) read_bank[train_st_idx[10:9]] = 1;
 
         // bank arbitration of this group
         exp_conflict = 0;
         for (int k = 0; k < 4; k++) begin
             idx[k]     = index_of(alloc_pc[k*64+:64]);
             access[k]  = enable && (alloc_ld[k] || alloc_st[k]);
-            granted[k] = access[k] && (int'(idx[k][10:9]) != train_bank);
+            granted[k] = access[k] && !read_bank[idx[k][10:9]];
             for (int j = 0; j < k; j++)
             if (access[j] && idx[j][10:9] == idx[k][10:9]) granted[k] = 0;
-            if (access[k] && !granted[k]) exp_conflict = 1;
+            recent_at[k] = recent_find(idx[k]);
+            if (access[k] && !granted[k]) begin
+                exp_conflict = 1;
+                if (recent_at[k] >= 0) served_conflicts++;
+            end
             if (alloc_ssit[k*IDX_W+:IDX_W] !== idx[k]) fail("alloc ssit index");
         end
         if (cnt_conflict !== exp_conflict) fail("conflict flag");
@@ -237,27 +283,38 @@ module tb_store_sets;
 
         // table reads happen before this cycle's writes
         for (int k = 0; k < 4; k++) begin
-            look_ld[k]  = granted[k] && alloc_ld[k];
-            look_st[k]  = granted[k] && alloc_st[k];
+            bit served;
+            served      = granted[k] || (access[k] && recent_at[k] >= 0);
+            look_ld[k]  = served && alloc_ld[k];
+            look_st[k]  = served && alloc_st[k];
             look_set[k] = ssit_valid[idx[k]];
             look_id[k]  = ssit_id[idx[k]];
-            look_lq[k]  = alloc_lq_idx[k*LQ_IDX_W+:LQ_IDX_W];
-            look_sq[k]  = alloc_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W];
+            if (recent_at[k] >= 0) begin
+                look_set[k] = recent_set[recent_at[k]];
+                look_id[k]  = recent_id[recent_at[k]];
+            end
+            look_lq[k] = alloc_lq_idx[k*LQ_IDX_W+:LQ_IDX_W];
+            look_sq[k] = alloc_sq_ptr[k*SQ_PTR_W+:SQ_PTR_W];
         end
 
         // training sequence
         case (train_step)
             0:
-            if (train_valid && enable) begin
+            if (start) begin
                 train_ld_idx = train_load_ssit;
                 train_st_idx = train_store_ssit;
+                train_split  = train_ld_idx[10:9] != train_st_idx[10:9];
                 train_step   = 1;
                 trainings++;
             end
             1: begin
                 train_ld_has = ssit_valid[train_ld_idx];
                 train_ld_id  = ssit_id[train_ld_idx];
-                train_step   = 2;
+                if (train_split) begin
+                    train_st_has = ssit_valid[train_st_idx];
+                    train_st_id  = ssit_id[train_st_idx];
+                end
+                train_step = train_split ? 3 : 2;
             end
             2: begin
                 train_st_has = ssit_valid[train_st_idx];
@@ -275,7 +332,13 @@ module tb_store_sets;
                 end
                 ssit_valid[train_st_idx] = 1;
                 ssit_id[train_st_idx]    = train_target;
-                train_step               = 4;
+                if (train_split) begin
+                    ssit_valid[train_ld_idx] = 1;
+                    ssit_id[train_ld_idx]    = train_target;
+                end
+                recent_write(train_st_idx, train_target);
+                recent_write(train_ld_idx, train_target);
+                train_step = train_split ? 0 : 4;
             end
             default: begin
                 ssit_valid[train_ld_idx] = 1;
@@ -370,6 +433,7 @@ module tb_store_sets;
         predictions        = 0;
         bypass_predictions = 0;
         conflicts          = 0;
+        served_conflicts   = 0;
         trainings          = 0;
         model_reset();
 
@@ -456,7 +520,27 @@ module tb_store_sets;
         step();
         idle_inputs();
 
-        // a second access to one bank goes unpredicted
+        // a second access to one bank takes a recently trained entry
+        count_before = conflicts;
+        #1;
+        drive_slot(0, 0, pc_for(1, 7));
+        drive_slot(1, 1, store_pc[0]);
+        drive_slot(2, 0, load_pc[0]);
+        step();
+        idle_inputs();
+        if (conflicts == count_before) fail("bank conflict not flagged");
+        expect_mask = 4'b0100;
+        cycle(0, 0, 0);
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+
+        // eight later training writes push it out, so it goes unpredicted
+        train_pair(4, 4);
+        train_pair(5, 5);
+        train_pair(6, 6);
+        train_pair(7, 7);
         count_before = conflicts;
         #1;
         drive_slot(0, 0, pc_for(1, 7));
@@ -467,6 +551,41 @@ module tb_store_sets;
         if (conflicts == count_before) fail("bank conflict not flagged");
         expect_mask = 4'b0000;
         cycle(0, 0, 0);
+
+        // a group three cycles after a request whose entries sit in two
+        // banks already sees the trained entries
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        #1;
+        train_valid      = 1'b1;
+        train_load_ssit  = index_of(load_pc[8]);
+        train_store_ssit = index_of(store_pc[8]);
+        step();
+        idle_inputs();
+        repeat (2) cycle(0, 0, 0);
+        group2(1, 8, 0, 8);
+        expect_mask = 4'b0010;
+        cycle(0, 0, 0);
+
+        // four cycles after a request whose entries share a bank
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        #1;
+        train_valid      = 1'b1;
+        train_load_ssit  = index_of(load_pc[9]);
+        train_store_ssit = index_of(store_pc[8]);
+        if (train_load_ssit[10:9] != train_store_ssit[10:9]) fail("same-bank pair not in one bank");
+        step();
+        idle_inputs();
+        repeat (3) cycle(0, 0, 0);
+        group2(1, 8, 0, 9);
+        expect_mask = 4'b0010;
+        cycle(0, 0, 0);
+        repeat (2) cycle(0, 0, 0);
 
         // disabled predictor makes no prediction
         enable = 1'b0;
@@ -493,6 +612,7 @@ module tb_store_sets;
         repeat (600 + ROWS + 10) cycle(0, 0, 0);
         clear_period = 32'd0;
         foreach (ssit_valid[i]) ssit_valid[i] = 0;
+        foreach (recent_valid[i]) recent_valid[i] = 0;
         group2(1, 3, 0, 3);
         expect_mask = 4'b0000;
         cycle(0, 0, 0);
@@ -511,10 +631,10 @@ module tb_store_sets;
         idle_inputs();
         cycle(0, 0, 0);
 
-        $display("predictions %0d bypass %0d conflicts %0d trainings %0d", predictions,
-                 bypass_predictions, conflicts, trainings);
+        $display("predictions %0d bypass %0d conflicts %0d (%0d served) trainings %0d",
+                 predictions, bypass_predictions, conflicts, served_conflicts, trainings);
         if (errors != 0) $fatal(1, "FAIL tb_store_sets with %0d errors", errors);
-        if (predictions < 100 || bypass_predictions < 10 || trainings < 50)
+        if (predictions < 100 || bypass_predictions < 10 || trainings < 50 || served_conflicts < 50)
             $fatal(1, "FAIL tb_store_sets stimulus too thin");
         $display("PASS tb_store_sets");
         $finish;
