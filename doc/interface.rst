@@ -680,6 +680,45 @@ The check meets other requests in the cases below.
    Line-crossing load, one half flagged           The load is flagged, with the larger bound.
    =============================================  ==============================================
 
+5.5 Dependence Predictor
+------------------------
+
+Every load and store is looked up in the store-set predictor at allocation,
+using ``s_alloc_pc``. A load whose store set names a store allocated before it
+that is still in the SQ records that store. When the load reaches cycle 1 of
+its pipe and the recorded store's address has not resolved (every half
+translated), the load is cancelled in cycle 3 like any load that cannot complete
+and is parked on that store. It is woken when the store resolves, leaves the
+SQ or is removed by a flush, and is then re-issued by its pipe ahead of new
+issue, so it is written back later with the value it reads then. A load is
+never held on a store that is younger than itself or no longer in the SQ, and
+every flush clears the last-fetched store table, so no load allocated after a
+flush waits on a store removed by it.
+
+The predictor is trained by a squash of a load whose unresolved flag was set,
+as ``doc/registers.rst`` (PRED_CTRL and PRED_CLEAR) describes with the cycle
+from which allocation sees the training. A prediction is a hint only. Whether a
+load waits changes when it completes and how often it replays, never the value
+it commits, so the testbench may check a prediction only against the rules of
+that section and of this one.
+
+.. table:: Predictor cases
+
+   =============================================  ==============================================
+   Case                                           Outcome
+   =============================================  ==============================================
+   Two accesses of one group on one SSIT bank     The later one is unpredicted unless its entry
+                                                  is among the last eight written by training.
+   Store and load of one set in one group         The load sees the store allocated earlier in
+                                                  the same cycle.
+   Recorded store resolves in the cycle the load  The load does not wait, or is woken at once.
+   is in cycle 1 or parks
+   Recorded store removed by a flush              The load is woken, or is removed by the same
+                                                  flush.
+   Squash during a training in progress           The squash does not train.
+   Squash during the sweep after reset            The squash does not train.
+   =============================================  ==============================================
+
 6. Head Operations and Modes
 ============================
 

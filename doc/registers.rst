@@ -117,7 +117,12 @@ predicted to wait and the predictor is not trained.
 
 PRED_CLEAR holds the clear period in cycles. At the end of each period a
 background sweep invalidates the SSIT, one row of each of the four banks per
-cycle, which takes 512 cycles. Predictions made during a sweep remain hints. A
+cycle, which takes 512 cycles. The period is counted from the end of reset,
+whether or not a sweep is running, so sweeps start every PRED_CLEAR cycles
+(the first in cycle PRED_CLEAR after reset), and a period that ends during a
+sweep starts none. A write does not restart the count. A write of a value P
+while the count stands at P - 1 or more starts a sweep in the next cycle, and
+a write of 0 holds the count at zero. Predictions made during a sweep remain hints. A
 value of 0 stops the periodic clear. A sweep also runs after reset, because the
 table contents are not reset, and no prediction is made until it has finished.
 
