@@ -37,6 +37,7 @@ class nb_tb_pred_repeat extends nb_tb_directed;
   bit              stream_group[int];
   longint          group_start_at[int];
   longint          alloc_at[int];
+  longint          addr_after[int];
 
   // Runs of pairs of one phase between two pauses
   int              segment_phase[$];
@@ -143,7 +144,9 @@ class nb_tb_pred_repeat extends nb_tb_directed;
     release_addr(pair_store[pair], cycle + BASE + LATE);
   endfunction
 
-  // An instance fetched again after a flush is timed from its own allocation
+  // An instance fetched again after a flush is timed from its own allocation. Back to back,
+  // the load ports can be busy with re-issued loads for many cycles, so a store address is
+  // held until its own load has issued and is then sent no sooner than LATE - BASE later.
   function void time_allocations();
     foreach (rob.window[i]) begin
       nb_tb_inst inst;
@@ -158,9 +161,24 @@ class nb_tb_pred_repeat extends nb_tb_directed;
       if (!stream_group.exists(pair_group[pair])) continue;
       if (index == pair_store[pair]) begin
         release_data(index, inst.alloc_cycle + 1);
-        release_addr(index, inst.alloc_cycle + BASE + LATE);
+        release_addr(index, FAR);
+        addr_after[index] = inst.alloc_cycle + BASE + LATE;
       end else release_op(index, inst.alloc_cycle + BASE);
     end
+  endfunction
+
+  function void time_store_addresses();
+    int released[$];
+    foreach (addr_after[index]) begin
+      int load;
+      load = pair_load[pair_of_op[index]];
+      if (!issued_at.exists(load) || !alloc_at.exists(load) || issued_at[load] < alloc_at[load])
+        continue;
+      release_addr(index, issued_at[load] + LATE - BASE > addr_after[index] ?
+                   issued_at[load] + LATE - BASE : addr_after[index]);
+      released.push_back(index);
+    end
+    foreach (released[i]) addr_after.delete(released[i]);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -185,6 +203,7 @@ class nb_tb_pred_repeat extends nb_tb_directed;
     if (reset_end < 0) reset_end = cycle;
     if (!traffic) return;
     time_allocations();
+    time_store_addresses();
     note_writeback(vif.m_ld0_wb_valid, vif.m_ld0_wb_tag, vif.m_ld0_wb_data);
     note_writeback(vif.m_ld1_wb_valid, vif.m_ld1_wb_tag, vif.m_ld1_wb_data);
   endfunction
