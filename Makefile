@@ -55,7 +55,7 @@ TOP_TESTS  := random.rvwmo.1 random.tso.2 random.rvwmo.3 random.tso.4 \
 TOP_OPEN_TESTS :=
 
 # One store and load pair with a true dependence repeated, against the store-set predictor
-TOP_OPEN_TESTS += pred_repeat.rvwmo.181 pred_repeat.tso.182
+TOP_TESTS  += pred_repeat.rvwmo.181 pred_repeat.tso.182
 
 # Program traces through the LSU, then the replay-rate target on each program
 PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \

@@ -23,13 +23,6 @@ which reports them as known.
    * - No.
      - Test or target
      - Measured and cause
-   * - KT-3
-     - ``prog_rate.producer_consumer.rvwmo.117``
-     - 54.9 replays per thousand committed loads with the address check on
-       (target 50). The check removes 213.4 per thousand, and 37 of the 44
-       remaining replays end in a squash, so they are true dependences of the
-       ring-slot store on a just-loaded index, which the check cannot remove.
-       The store-set predictor does not yet hold them off.
    * - KT-5
      - Layout of the full-size block at 360 MHz (``make pnr`` at the default
        sizes)
@@ -44,18 +37,6 @@ which reports them as known.
        The routed netlist of that run was not checked for equivalence. The
        second attempt's settings are not in ``make pnr``, which therefore lays
        the block out at reduced sizes (``pnr/README.rst``).
-   * - KT-9
-     - ``top.pred_repeat.rvwmo.181`` and ``top.pred_repeat.tso.182``
-     - 210 squashes over 800 pairs in RVWMO and 209 in TSO, where 10 are
-       allowed (one training squash in each of the eight phases and one more
-       after the periodic sweep in two of them). Every further squash is in
-       the four phases that allocate the pairs back to back, 49 or 50 in each.
-       When two pairs are allocated in one cycle, the load of the second is
-       not held for its store and reads the value of the pair before, and
-       PRED_CONFLICT counts 1,115 to 1,144 cycles in each such phase. In some
-       runs the first pair allocated after the flush of the training squash
-       is not held either. The phases with one group a pair squash only as
-       allowed.
 
 1.2 Weaknesses
 --------------
