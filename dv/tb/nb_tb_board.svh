@@ -229,6 +229,8 @@ class nb_tb_pending_store;
   bit [63:0]            value;
 endclass
 
+typedef class nb_tb_head_watch;
+
 // ----------------------------------------------------------------------------
 // Scoreboard: committed ops of every hart into the constraint graph
 // ----------------------------------------------------------------------------
@@ -404,6 +406,57 @@ class nb_tb_board;
              cycle, stores, hart, readers.size());
   endfunction
 
+  // An SC or AMO whose unlocking write was done before a reset stays in the history
+  // although it never committed. An AMO read what its locked read returned, because the
+  // lock kept the line until that write.
+  function void cut(int hart, nb_tb_head_watch watch, output bit [63:0] old_value);
+    nb_tb_op           op;
+    bit [`NB_PA_W-1:0] paddr;
+    bit [`NB_PA_W-1:0] start;
+    bit [63:0]         stored;
+    bit [63:0]         expected;
+    bit [63:0]         bytes_of;
+    int                bytes;
+
+    op        = watch.inst.op;
+    paddr     = watch.paddr;
+    bytes     = op.bytes();
+    bytes_of  = (bytes == 8) ? '1 : ((64'(1) << (8 * bytes)) - 64'(1));
+    old_value = '0;
+    stored    = '0;
+    for (int i = 0; i < bytes; i++) stored[8*i+:8] = watch.write_data[8*(int'(paddr[5:0])+i)+:8];
+    if (watch.write_mask != watch.op_mask)
+      nb_tb_fail($sformatf("hart %0d: the line write of %s has mask %h, the access covers %h", hart,
+                           op.describe(), watch.write_mask, watch.op_mask));
+
+    if (op.kind == `NB_OP_SC) begin
+      expected = op.data;
+      if (watch.inst.has_late && watch.inst.late_value != 0)
+        nb_tb_fail($sformatf("hart %0d: %s wrote its line and returned %h", hart, op.describe(),
+                             watch.inst.late_value));
+      void'(graph.sc(hart, paddr, bytes, stored, 1'b1, op.aq, op.rl));
+    end else begin
+      start = {watch.locked_address[`NB_PA_W-1:3], 3'b000};
+      if (!watch.locked)
+        nb_tb_fail($sformatf("hart %0d: %s wrote its line without a locked read", hart, op.describe()));
+      else if (paddr < start || paddr + bytes > start + 16)
+        nb_tb_fail($sformatf("hart %0d: the locked read of %h does not hold %s at PA %h", hart,
+                             watch.locked_address, op.describe(), paddr));
+      else
+        for (int i = 0; i < bytes; i++) old_value[8*i+:8] = watch.locked_data[8*(int'(paddr - start)+i)+:8];
+      old_value = nb_tb_ref::extend(old_value, op.size, op.is_signed);
+      expected  = amo_result(op.func, op.size, old_value, op.data);
+      if (watch.inst.has_late && watch.inst.late_value != old_value)
+        nb_tb_fail($sformatf("hart %0d: %s returned %h, its locked read %h", hart, op.describe(),
+                             watch.inst.late_value, old_value));
+      void'(graph.amo(hart, paddr, bytes, old_value, stored, op.aq, op.rl));
+    end
+    if (((stored ^ expected) & bytes_of) != '0)
+      nb_tb_fail($sformatf("hart %0d: %s wrote %h, expected %h", hart, op.describe(),
+                           stored & bytes_of, expected & bytes_of));
+    for (int i = 0; i < bytes; i++) touched[paddr + i] = 1'b1;
+  endfunction
+
   // Memory before and after the run, for every byte an op touched
   function bit check(bit mode, string name);
     bit ok;
@@ -417,6 +470,202 @@ class nb_tb_board;
              graph.last_open, graph.last_splits, graph.last_steps,
              nb_tb_pick(ok, "acyclic", "FAILED"));
     return ok;
+  endfunction
+
+endclass
+
+// ----------------------------------------------------------------------------
+// Progress of a hart's head op, seen at its L1D ports
+// ----------------------------------------------------------------------------
+typedef enum int {
+  NB_HEAD_NONE,
+  NB_HEAD_WAITING,
+  NB_HEAD_READ_SENT,
+  NB_HEAD_LOCKED,
+  NB_HEAD_DEVICE_READ,
+  NB_HEAD_WRITE_SENT,
+  NB_HEAD_WRITE_DONE,
+  NB_HEAD_LATE
+} nb_tb_head_state_e;
+
+class nb_tb_port_request;
+  longint               cycle;
+  bit [1:0]             kind;
+  bit                   collect;
+  bit [`NB_PA_W-1:0]    address;
+  bit [`NB_LINE_W-1:0]  line;
+  bit [511:0]           data;
+  bit [63:0]            mask;
+  bit                   unlock;
+endclass
+
+// The replay read and line-write requests are matched with their answers two
+// cycles later. Only an LR, SC, AMO or IO load at the head of the ROB window is
+// followed, because these ops alone reach the L1D from the head.
+class nb_tb_head_watch;
+
+  virtual nb_lsu_if     vif;
+  nb_tb_rob             rob;
+  nb_tb_pagemap         pagemap;
+
+  nb_tb_inst            inst;
+  bit [`NB_PA_W-1:0]    paddr;
+  bit [63:0]            op_mask;
+  nb_tb_port_request    reads[$];
+  nb_tb_port_request    writes[$];
+
+  // What the head op has done so far
+  bit                   read_sent;
+  bit                   locked;
+  bit [`NB_PA_W-1:0]    locked_address;
+  bit [127:0]           locked_data;
+  bit                   device_read;
+  bit                   write_sent;
+  bit                   write_done;
+  bit [63:0]            write_mask;
+  bit [511:0]           write_data;
+
+  function new(virtual nb_lsu_if vif, nb_tb_rob rob, nb_tb_pagemap pagemap);
+    this.vif     = vif;
+    this.rob     = rob;
+    this.pagemap = pagemap;
+    reset();
+  endfunction
+
+  static function bit head_op(nb_tb_op op);
+    return !op.fault && (op.is_atomic() || (op.io && op.kind == `NB_OP_LOAD));
+  endfunction
+
+  static function string state_name(nb_tb_head_state_e state);
+    case (state)
+      NB_HEAD_NONE:        return "none";
+      NB_HEAD_WAITING:     return "waiting";
+      NB_HEAD_READ_SENT:   return "read sent";
+      NB_HEAD_LOCKED:      return "locked";
+      NB_HEAD_DEVICE_READ: return "device read";
+      NB_HEAD_WRITE_SENT:  return "write sent";
+      NB_HEAD_WRITE_DONE:  return "write done";
+      default:             return "late result";
+    endcase
+  endfunction
+
+  function string kind_name();
+    if (inst == null) return "";
+    case (inst.op.kind)
+      `NB_OP_LR: return "LR";
+      `NB_OP_SC: return "SC";
+      `NB_OP_AMO: return "AMO";
+      default: return "IO";
+    endcase
+  endfunction
+
+  function void forget();
+    read_sent   = 1'b0;
+    locked      = 1'b0;
+    device_read = 1'b0;
+    write_sent  = 1'b0;
+    write_done  = 1'b0;
+  endfunction
+
+  // Everything in flight is lost, as in the L1D model
+  function void reset();
+    inst = null;
+    reads.delete();
+    writes.delete();
+    forget();
+  endfunction
+
+  function nb_tb_head_state_e state();
+    if (inst == null) return NB_HEAD_NONE;
+    if (inst.has_late) return NB_HEAD_LATE;
+    if (write_done) return NB_HEAD_WRITE_DONE;
+    if (write_sent) return NB_HEAD_WRITE_SENT;
+    if (device_read) return NB_HEAD_DEVICE_READ;
+    if (locked) return NB_HEAD_LOCKED;
+    if (read_sent) return NB_HEAD_READ_SENT;
+    return NB_HEAD_WAITING;
+  endfunction
+
+  function bit started();
+    return state() > NB_HEAD_WAITING;
+  endfunction
+
+  function void follow_head();
+    nb_tb_inst head;
+    bit        io;
+    bit [1:0]  fault;
+    head = (rob.window.size() > 0) ? rob.window[0] : null;
+    if (head != null && !head_op(head.op)) head = null;
+    if (head == inst) return;
+    inst = head;
+    forget();
+    if (inst == null) return;
+    pagemap.translate(inst.op.vaddr(), paddr, io, fault);
+    op_mask = ((64'(1) << inst.op.bytes()) - 64'(1)) << paddr[5:0];
+  endfunction
+
+  // Called at the end of every cycle out of reset, after the ROB model has sampled
+  function void sample(longint cycle);
+    nb_tb_port_request request;
+    bit                to_head;
+    follow_head();
+
+    // Answers to the requests of two cycles ago
+    while (reads.size() > 0 && reads[0].cycle + 2 < cycle) void'(reads.pop_front());
+    if (reads.size() > 0 && reads[0].cycle + 2 == cycle) begin
+      request = reads.pop_front();
+      to_head = inst != null && request.address[`NB_PA_W-1:6] == paddr[`NB_PA_W-1:6];
+      if (vif.m_l1rp_resp_valid && to_head) begin
+        if (request.kind == `NB_RKIND_LOCKED && vif.m_l1rp_resp_code == `NB_RESP_HIT &&
+            inst.op.kind != `NB_OP_SC) begin
+          locked         = 1'b1;
+          locked_address = request.address;
+          locked_data    = vif.m_l1rp_resp_data;
+        end
+        if (request.kind == `NB_RKIND_UNCACHED && !request.collect && inst.op.io &&
+            vif.m_l1rp_resp_code inside {`NB_RESP_HIT, `NB_RESP_MISS})
+          device_read = 1'b1;
+      end
+    end
+    while (writes.size() > 0 && writes[0].cycle + 2 < cycle) void'(writes.pop_front());
+    if (writes.size() > 0 && writes[0].cycle + 2 == cycle) begin
+      request = writes.pop_front();
+      if (vif.m_l1wr_resp_valid && vif.m_l1wr_resp_code == `NB_WRESP_DONE && head_write(request)) begin
+        write_done = 1'b1;
+        write_mask = request.mask;
+        write_data = request.data;
+      end
+    end
+
+    // Requests of this cycle
+    if (vif.m_l1rp_req_valid) begin
+      request         = new();
+      request.cycle   = cycle;
+      request.kind    = vif.m_l1rp_req_kind;
+      request.collect = vif.m_l1rp_req_mshr_valid;
+      request.address = vif.m_l1rp_req_addr;
+      reads.push_back(request);
+      if (inst != null && request.address[`NB_PA_W-1:6] == paddr[`NB_PA_W-1:6] &&
+          (request.kind == `NB_RKIND_LOCKED && inst.op.kind != `NB_OP_SC ||
+           request.kind == `NB_RKIND_UNCACHED && inst.op.io && !request.collect))
+        read_sent = 1'b1;
+    end
+    if (vif.m_l1wr_req_valid) begin
+      request        = new();
+      request.cycle  = cycle;
+      request.line   = vif.m_l1wr_req_line;
+      request.data   = vif.m_l1wr_req_data;
+      request.mask   = vif.m_l1wr_req_mask;
+      request.unlock = vif.m_l1wr_req_unlock;
+      writes.push_back(request);
+      if (head_write(request)) write_sent = 1'b1;
+    end
+  endfunction
+
+  // The unlocking write of an SC or AMO carries bytes of its access
+  function bit head_write(nb_tb_port_request request);
+    return inst != null && inst.op.kind inside {`NB_OP_SC, `NB_OP_AMO} && request.unlock &&
+           request.line == paddr[`NB_PA_W-1:6] && (request.mask & op_mask) != '0;
   endfunction
 
 endclass

@@ -37,6 +37,8 @@ class nb_tb_system;
   localparam int     RESETS            = 3;
   localparam int     RESET_GAP_MIN     = 150;
   localparam int     RESET_GAP_MAX     = 900;
+  localparam int     HEAD_WAIT_MAX     = 4000;
+  localparam int     HEAD_DELAY_MAX    = 12;
 
   virtual nb_lsu_if  vifs[HARTS];
   nb_tb_env          harts[HARTS];
@@ -45,6 +47,7 @@ class nb_tb_system;
   nb_tb_values       values;
   nb_tb_pagemap      pagemap;
   nb_tb_agent        agents[$];
+  nb_tb_head_watch   watches[HARTS];
   bit                used_ppn[bit [`NB_PA_W-13:0]];
   bit                private_line[HARTS][bit [`NB_LINE_W-1:0]];
   bit [63:0]         litmus_page;
@@ -60,6 +63,9 @@ class nb_tb_system;
   int                reset_left[HARTS];
   event              reset_released[HARTS];
   int                resets[HARTS];
+  int                kind_resets[string];
+  int                state_resets[int];
+  int                written_resets[string];
   int                agent_reader_runs;
   string             agent_threads;
 
@@ -145,7 +151,8 @@ class nb_tb_system;
         alias_pct == 0;
         page_cross_pct == 0;
         fault_pct inside {[0 : 2]};
-        atomic_pct inside {[0 : 4]};
+        atomic_pct inside {[2 : 5]};
+        io_pct inside {[1 : 2]};
         fence_pct inside {[0 : 3]};
       };
     else
@@ -244,6 +251,7 @@ class nb_tb_system;
       env.rob    = new(vifs[h], env.cfg, env.golden);
       env.rob.board = sink;
       env.rob.hart  = h;
+      watches[h]    = new(vifs[h], env.rob, pagemap);
 
       // The target run issues as an age-ordered scheduler does
       env.rob.oldest_first = (test == "mp_target");
@@ -306,6 +314,7 @@ class nb_tb_system;
     bit reset_before[HARTS];
     bit in_reset[HARTS];
     bit was_reset[HARTS];
+    bit written;
     for (int h = 0; h < HARTS; h++) begin
       reset_before[h] = 1'b1;
       vifs[h].rst     = 1'b1;
@@ -322,9 +331,14 @@ class nb_tb_system;
         if (in_reset[h]) begin
           reset_left[h]--;
           if (!vifs[h].rst) begin
+            written = cut_head(h);
             board.lost(h, cycle);
             harts[h].rob.reset();
+
+            // A performed SC or AMO is not fetched again
+            if (written) harts[h].rob.next_op++;
           end
+          watches[h].reset();
           vifs[h].rst = 1'b1;
           harts[h].tlb.reset();
           harts[h].l1d.reset();
@@ -373,6 +387,7 @@ class nb_tb_system;
         env.tlb.sample();
         env.l1d.sample(cycle);
         if (traffic && !paused[h]) env.rob.sample(cycle);
+        watches[h].sample(cycle);
         if (vif.m_l1wr_req_valid || vif.m_l1rp_req_valid || vif.m_l1ld0_req_valid ||
             vif.m_l1ld1_req_valid || vif.m_late_valid)
           last_activity = cycle;
@@ -395,14 +410,91 @@ class nb_tb_system;
     join
   endtask
 
-  // An op at the head that may already have touched memory or the device is let finish, because
-  // its effect could not be told from the scoreboard's side
-  function bit head_busy(int hart);
-    nb_tb_op op;
-    if (harts[hart].rob.window.size() == 0) return 1'b0;
-    op = harts[hart].rob.window[0].op;
-    return op.is_atomic() || (op.io && op.kind == `NB_OP_LOAD);
+  // ==========================================================================
+  // Head op cut by a reset
+  // ==========================================================================
+  // The op is counted by kind and by how far its port watch saw it get. An SC or AMO whose
+  // unlocking write was done joins the history and is not fetched again. A device read of an
+  // IO load is lost with the load, which then takes the device's next value.
+  function bit cut_head(int hart);
+    nb_tb_head_watch   watch;
+    nb_tb_head_state_e state;
+    nb_tb_op           op;
+    bit [63:0]         old_value;
+    bit [63:0]         expected;
+    int                served;
+
+    watch = watches[hart];
+    state = watch.state();
+    if (state == NB_HEAD_NONE) return 1'b0;
+    op = watch.inst.op;
+    if (!kind_resets.exists(watch.kind_name())) kind_resets[watch.kind_name()] = 0;
+    if (!state_resets.exists(state)) state_resets[state] = 0;
+    kind_resets[watch.kind_name()]++;
+    state_resets[state]++;
+    $display("reset of hart %0d in cycle %0d cuts %s tag %h, %s", hart, cycle, op.describe(),
+             watch.inst.tag, nb_tb_head_watch::state_name(state));
+
+    // Every head op but FENCE.TSO starts only once the store buffer is empty
+    if (watch.started() && board.pending.exists(hart) && board.pending[hart].size() > 0)
+      nb_tb_fail($sformatf("hart %0d: %s reached the L1D while %0d committed store parts were not written",
+                           hart, op.describe(), board.pending[hart].size()));
+
+    served = harts[hart].l1d.device.served_address.size();
+    if (op.io && served != int'(watch.device_read))
+      nb_tb_fail($sformatf("testbench: hart %0d device model holds %0d reads, the port showed %0d",
+                           hart, served, watch.device_read));
+    if (!watch.write_done) return 1'b0;
+
+    if (!written_resets.exists(watch.kind_name())) written_resets[watch.kind_name()] = 0;
+    written_resets[watch.kind_name()]++;
+    board.cut(hart, watch, old_value);
+    if (op.kind == `NB_OP_AMO && !op.shared) begin
+      expected = harts[hart].golden.load(op);
+      if (old_value != expected)
+        nb_tb_fail($sformatf("hart %0d: %s read %h, expected %h", hart, op.describe(), old_value,
+                             expected));
+    end
+    return 1'b1;
   endfunction
+
+  function int started_cuts();
+    int count;
+    count = 0;
+    foreach (state_resets[s]) if (s > NB_HEAD_WAITING) count += state_resets[s];
+    return count;
+  endfunction
+
+  // A head op of a kind drawn at random is awaited in one of its states, and the reset follows
+  // at once or a few cycles later, so that resets land between the requests and answers of head
+  // ops of every kind
+  task aim_at_head(int hart, bit at_once);
+    string             kind;
+    nb_tb_head_state_e states[$];
+    nb_tb_head_state_e target;
+    longint            give_up;
+    case ($urandom_range(3))
+      0: kind = "LR";
+      1: kind = "SC";
+      2: kind = "AMO";
+      default: kind = "IO";
+    endcase
+    if (kind != "SC") states.push_back(NB_HEAD_READ_SENT);
+    if (kind == "LR" || kind == "AMO") states.push_back(NB_HEAD_LOCKED);
+    if (kind == "IO") states.push_back(NB_HEAD_DEVICE_READ);
+    if (kind == "SC" || kind == "AMO") begin
+      states.push_back(NB_HEAD_WRITE_SENT);
+      states.push_back(NB_HEAD_WRITE_DONE);
+    end
+    states.push_back(NB_HEAD_LATE);
+    target  = states[$urandom_range(states.size() - 1)];
+    give_up = cycle + HEAD_WAIT_MAX;
+    while (!all_finished() && cycle < give_up &&
+           !(watches[hart].kind_name() == kind && watches[hart].state() == target))
+      @(posedge vifs[0].clk);
+    if (!at_once && $urandom_range(3) == 0)
+      repeat ($urandom_range(HEAD_DELAY_MAX, 1)) @(posedge vifs[0].clk);
+  endtask
 
   // One hart alone, then an APB access in its first cycle out of reset
   task reset_hart(int hart, int cycles);
@@ -422,9 +514,11 @@ class nb_tb_system;
     for (int r = 0; r < RESETS; r++) begin
       at = cycle + $urandom_range(RESET_GAP_MAX, RESET_GAP_MIN);
       while (cycle < at && !all_finished()) @(posedge vifs[0].clk);
-      hart = one_hart ? $urandom_range(HARTS - 1) : -1;
-      while (!all_finished() && (one_hart ? head_busy(hart) : head_busy(0) || head_busy(1)))
-        @(posedge vifs[0].clk);
+      hart = $urandom_range(HARTS - 1);
+
+      // The last reset always aims when no earlier one cut a head op in progress
+      if (r == RESETS - 1 && started_cuts() == 0) aim_at_head(hart, 1'b1);
+      else if ($urandom_range(3) > 0) aim_at_head(hart, 1'b0);
       if (all_finished()) break;
       if (one_hart) begin
         $display("reset of hart %0d at cycle %0d with %0d ops in flight, hart %0d runs on", hart,
@@ -498,6 +592,32 @@ class nb_tb_system;
     end
   endfunction
 
+  // Resets that cut a head op, by kind and by state, and the ops kept for their write
+  function void report_head_resets();
+    string kinds[4];
+    string text;
+    kinds = '{"LR", "SC", "AMO", "IO"};
+    text  = "";
+    foreach (kinds[k])
+      text = {text, $sformatf("%s%s %0d", k == 0 ? "" : ", ", kinds[k],
+                              kind_resets.exists(kinds[k]) ? kind_resets[kinds[k]] : 0)};
+    $display("stats: resets during a head op: %s", text);
+    text = "";
+    for (int s = NB_HEAD_WAITING; s <= NB_HEAD_LATE; s++) begin
+      nb_tb_head_state_e state;
+      state = nb_tb_head_state_e'(s);
+      text  = {text, $sformatf("%s%s %0d", s == NB_HEAD_WAITING ? "" : ", ",
+                               nb_tb_head_watch::state_name(state),
+                               state_resets.exists(state) ? state_resets[state] : 0)};
+    end
+    $display("stats: head ops cut by state: %s", text);
+    $display("stats: head ops cut after their line write was done: SC %0d, AMO %0d",
+             written_resets.exists("SC") ? written_resets["SC"] : 0,
+             written_resets.exists("AMO") ? written_resets["AMO"] : 0);
+    if (started_cuts() == 0)
+      nb_tb_fail("no reset landed while an LR, SC, AMO or IO load was in progress at the head");
+  endfunction
+
   task report();
     longint unsigned loads[HARTS];
     longint unsigned replays[HARTS];
@@ -518,6 +638,7 @@ class nb_tb_system;
     if (resets[0] + resets[1] > 0)
       $display("stats: resets of hart 0 %0d, hart 1 %0d, losing %0d committed store parts and %0d loads that read them",
                resets[0], resets[1], board.lost_stores, board.lost_loads);
+    if (test == "mp_reset" || test == "mp_reset_one") report_head_resets();
     if (test != "mp_target") return;
     total_loads   = 0;
     total_replays = 0;
