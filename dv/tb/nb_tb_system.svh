@@ -599,14 +599,14 @@ class nb_tb_system;
     kinds = '{"LR", "SC", "AMO", "IO"};
     text  = "";
     foreach (kinds[k])
-      text = {text, $sformatf("%s%s %0d", k == 0 ? "" : ", ", kinds[k],
+      text = {text, $sformatf("%s%s %0d", nb_tb_pick(k == 0, "", ", "), kinds[k],
                               kind_resets.exists(kinds[k]) ? kind_resets[kinds[k]] : 0)};
     $display("stats: resets during a head op: %s", text);
     text = "";
     for (int s = NB_HEAD_WAITING; s <= NB_HEAD_LATE; s++) begin
       nb_tb_head_state_e state;
       state = nb_tb_head_state_e'(s);
-      text  = {text, $sformatf("%s%s %0d", s == NB_HEAD_WAITING ? "" : ", ",
+      text  = {text, $sformatf("%s%s %0d", nb_tb_pick(s == NB_HEAD_WAITING, "", ", "),
                                nb_tb_head_watch::state_name(state),
                                state_resets.exists(state) ? state_resets[state] : 0)};
     end
