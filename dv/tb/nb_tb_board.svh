@@ -525,6 +525,9 @@ class nb_tb_head_watch;
   bit [63:0]            write_mask;
   bit [511:0]           write_data;
 
+  // A lock granted to any locked read, until a done write unlocks it
+  bit                   lock_held;
+
   function new(virtual nb_lsu_if vif, nb_tb_rob rob, nb_tb_pagemap pagemap);
     this.vif     = vif;
     this.rob     = rob;
@@ -569,7 +572,8 @@ class nb_tb_head_watch;
 
   // Everything in flight is lost, as in the L1D model
   function void reset();
-    inst = null;
+    inst      = null;
+    lock_held = 1'b0;
     reads.delete();
     writes.delete();
     forget();
@@ -615,6 +619,9 @@ class nb_tb_head_watch;
     if (reads.size() > 0 && reads[0].cycle + 2 == cycle) begin
       request = reads.pop_front();
       to_head = inst != null && request.address[`NB_PA_W-1:6] == paddr[`NB_PA_W-1:6];
+      if (vif.m_l1rp_resp_valid && request.kind == `NB_RKIND_LOCKED &&
+          vif.m_l1rp_resp_code == `NB_RESP_HIT)
+        lock_held = 1'b1;
       if (vif.m_l1rp_resp_valid && to_head) begin
         if (request.kind == `NB_RKIND_LOCKED && vif.m_l1rp_resp_code == `NB_RESP_HIT &&
             inst.op.kind != `NB_OP_SC) begin
@@ -630,6 +637,8 @@ class nb_tb_head_watch;
     while (writes.size() > 0 && writes[0].cycle + 2 < cycle) void'(writes.pop_front());
     if (writes.size() > 0 && writes[0].cycle + 2 == cycle) begin
       request = writes.pop_front();
+      if (vif.m_l1wr_resp_valid && vif.m_l1wr_resp_code == `NB_WRESP_DONE && request.unlock)
+        lock_held = 1'b0;
       if (vif.m_l1wr_resp_valid && vif.m_l1wr_resp_code == `NB_WRESP_DONE && head_write(request)) begin
         write_done = 1'b1;
         write_mask = request.mask;

@@ -66,6 +66,7 @@ class nb_tb_system;
   int                kind_resets[string];
   int                state_resets[int];
   int                written_resets[string];
+  int                lock_resets;
   int                agent_reader_runs;
   string             agent_threads;
 
@@ -349,6 +350,9 @@ class nb_tb_system;
           harts[h].rob.drive_noise();
           harts[h].apb.drive_noise();
         end else if (vifs[h].rst) begin
+          if (harts[h].l1d.locked)
+            nb_tb_fail($sformatf("testbench: hart %0d L1D model keeps line %h locked through the reset",
+                                 h, harts[h].l1d.locked_line));
           vifs[h].rst = 1'b0;
           harts[h].tlb.drive_idle();
           harts[h].l1d.drive_idle();
@@ -426,6 +430,7 @@ class nb_tb_system;
 
     watch = watches[hart];
     state = watch.state();
+    if (watch.lock_held) lock_resets++;
     if (state == NB_HEAD_NONE) return 1'b0;
     op = watch.inst.op;
     if (!kind_resets.exists(watch.kind_name())) kind_resets[watch.kind_name()] = 0;
@@ -614,6 +619,7 @@ class nb_tb_system;
     $display("stats: head ops cut after their line write was done: SC %0d, AMO %0d",
              written_resets.exists("SC") ? written_resets["SC"] : 0,
              written_resets.exists("AMO") ? written_resets["AMO"] : 0);
+    $display("stats: resets while the L1D held a lock for the hart: %0d", lock_resets);
     if (started_cuts() == 0)
       nb_tb_fail("no reset landed while an LR, SC, AMO or IO load was in progress at the head");
   endfunction
