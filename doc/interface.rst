@@ -824,6 +824,17 @@ reset, and nothing depends on their initial values. APB ``pready`` is low during
 reset. The mode returns to RVWMO, the filter to its default and every counter to
 zero.
 
+A reset of the LSU forgets its L1D lock, its reservation and every request it
+has in flight, so the L1D must act as follows at an LSU reset. In every cycle in
+which ``rst`` is high, the L1D releases a lock held for the LSU and from that
+cycle on reports the invalidations it deferred for that line. A request whose
+answer would fall in a cycle with ``rst`` high is dropped: a line write is not
+performed, an uncached read does not reach the device, and data kept for an
+uncached miss is discarded. A line write answered done before reset has been
+performed, even if its late result was never sent, so an SC or AMO cut by a
+reset after its write was answered has changed memory. Committed stores still in
+the SQ or the store buffer at reset are lost.
+
 9. Register Port
 ================
 

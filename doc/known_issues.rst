@@ -111,12 +111,6 @@ corruption or hangs seen in any run.
        read as an older replay
      - It costs replays, never correctness. Reads dropped after a miss, a
        mismatch or a rewind no longer count.
-   * - KW-22
-     - Two-hart runs hold a reset off while an LR, SC, AMO or IO load is the
-       oldest op of the hart
-     - The scoreboard cannot tell whether such an op already wrote memory or
-       read the device. A reset in the middle of a head op is covered by the
-       single-hart reset tests only.
    * - KW-24
      - The replay proofs model the load queue, the load pipes and the store
        queue search in their harness
@@ -130,3 +124,10 @@ corruption or hangs seen in any run.
        resolve event, the wrap marking in L1 to L3, SC, AMO, IO and faulted
        entries in the replay proofs, and the full-width counter and table are
        in no proof (``formal/README.rst``).
+   * - KW-29
+     - A cut SC or AMO that the two-hart graph lacked would be found only when
+       a load or the final memory read its value
+     - On a copy of the testbench with the graph entry of the cut op removed,
+       ``mp_reset.tso.203`` and ``mp_reset.rvwmo.204`` still passed, because
+       the bytes written were overwritten unread. The line write's mask and
+       data and the value read by the AMO are checked directly at the reset.
