@@ -59,6 +59,7 @@ module nb_lsu_store_sets #(
 
     localparam RECENT = 8;
     localparam RECENT_W = 3;
+    localparam [RECENT_W-1:0] RECENT_NEXT = 1;
 
     localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
 
@@ -101,6 +102,8 @@ module nb_lsu_store_sets #(
     reg  [ BANK_W-1:0] train_st_bank_reg;
     reg  [  ROW_W-1:0] train_st_row_reg;
     reg  [ENTRY_W-1:0] train_ld_entry_reg;
+    reg                train_ld_swept_reg;
+    reg                train_st_swept_reg;
     reg  [   ID_W-1:0] train_id_reg;
     reg  [   ID_W-1:0] new_id_reg;
 
@@ -144,11 +147,12 @@ module nb_lsu_store_sets #(
     // ========================================================================
     // Recent training writes
     // ========================================================================
-    // Flop copies of the last trained SSIT entries serve an access that lost
+    // Flop copies of recently trained SSIT entries serve an access that lost
     // its bank, because a load and its store often share a bank and a group.
     // A copy is taken ahead of the bank, because it is written with both
     // entries of a training at once and the second bank write may lag.
     reg  [  RECENT-1:0] recent_valid_reg;
+    reg  [  RECENT-1:0] recent_used_reg;
     reg  [   IDX_W-1:0] recent_index_reg  [0:RECENT-1];
     reg  [ ENTRY_W-1:0] recent_entry_reg  [0:RECENT-1];
     reg  [RECENT_W-1:0] recent_victim_reg;
@@ -160,6 +164,7 @@ module nb_lsu_store_sets #(
     wire [   SLOTS-1:0] granted;
     wire [   SLOTS-1:0] served;
     wire [   SLOTS-1:0] slot_recent_hit;
+    wire [  RECENT-1:0] slot_recent_match [ 0:SLOTS-1];
     wire [ ENTRY_W-1:0] slot_recent_entry [ 0:SLOTS-1];
     wire [  BANK_W-1:0] slot_bank         [ 0:SLOTS-1];
     wire [   ROW_W-1:0] slot_row          [ 0:SLOTS-1];
@@ -171,6 +176,7 @@ module nb_lsu_store_sets #(
             wire    [  ROW_W+2:1] pc = alloc_pc[slot*PC_W+1+:ROW_W+2];
             wire    [  IDX_W-1:0] index;
             wire    [  SLOTS-1:0] earlier_same_bank;
+            wire    [ RECENT-1:0] recent_match;
             reg                   recent_hit;
             reg     [ENTRY_W-1:0] recent_entry;
             integer               r;
@@ -195,11 +201,16 @@ module nb_lsu_store_sets #(
             assign alloc_ssit[slot*IDX_W+:IDX_W] = index;
 
             // recent copy of the entry
+            for (other = 0; other < RECENT; other = other + 1) begin : g_match
+                assign recent_match[other] = recent_valid_reg[other] &&
+                                             (recent_index_reg[other] == index);
+            end
+
             always @(*) begin
                 recent_hit   = 1'b0;
                 recent_entry = {ENTRY_W{1'b0}};
                 for (r = 0; r < RECENT; r = r + 1) begin
-                    if (recent_valid_reg[r] && (recent_index_reg[r] == index)) begin
+                    if (recent_match[r]) begin
                         recent_hit   = 1'b1;
                         recent_entry = recent_entry_reg[r];
                     end
@@ -207,6 +218,7 @@ module nb_lsu_store_sets #(
             end
 
             assign served[slot]            = granted[slot] | (access[slot] & recent_hit);
+            assign slot_recent_match[slot] = recent_match;
             assign slot_recent_entry[slot] = recent_entry;
             assign slot_recent_hit[slot]   = recent_hit;
         end
@@ -415,8 +427,8 @@ module nb_lsu_store_sets #(
     // the load entry was read with the store entry when the banks differ
     wire [ENTRY_W-1:0] train_st_entry = bank_rd_data[train_st_bank_reg];
     wire [ENTRY_W-1:0] train_ld_entry;
-    wire               train_ld_has = train_ld_entry[ID_W];
-    wire               train_st_has = train_st_entry[ID_W];
+    wire               train_ld_has = train_ld_entry[ID_W] & ~train_ld_swept_reg;
+    wire               train_st_has = train_st_entry[ID_W] & ~train_st_swept_reg;
     wire [   ID_W-1:0] train_ld_id = train_ld_entry[ID_W-1:0];
     wire [   ID_W-1:0] train_st_id = train_st_entry[ID_W-1:0];
     reg  [   ID_W-1:0] train_id_next;
@@ -489,6 +501,16 @@ module nb_lsu_store_sets #(
         if (train_step_reg == TR_READ_ST) begin
             train_ld_entry_reg <= bank_rd_data[train_ld_bank_reg];
         end
+
+        // A read of the row the sweep clears in that cycle returns the old
+        // entry, so it counts as invalid to keep training from restoring it.
+        if (ld_read) begin
+            train_ld_swept_reg <= sweep_write && (sweep_row_reg == train_ld_row_reg);
+        end
+        if (st_read) begin
+            train_st_swept_reg <= sweep_write && (sweep_row_reg == train_st_row_reg);
+        end
+
         if (train_step_reg == TR_WRITE_ST) begin
             train_id_reg <= train_id_next;
         end
@@ -499,62 +521,209 @@ module nb_lsu_store_sets #(
     // ========================================================================
     // Both entries of a training are copied in its store-write cycle, the
     // store entry first. A write to an index already held updates it in
-    // place, any other takes the next entry in turn. The sweep drops a copy
-    // as it clears its row.
+    // place. New copies take the first copies from the victim pointer on
+    // whose used mark is clear, the store before the load, and the marks of
+    // the copies the pointer passes are cleared. When fewer are clear than
+    // the training may need, every mark is cleared and the first copies from
+    // the pointer are taken. The victims and the copy holding the store entry
+    // are picked in the cycle before the write, from the state of that cycle,
+    // which keeps the search off the write path. A training always reads for
+    // a cycle before it writes. A copy is marked when it serves an access that
+    // lost its bank. The load copy of a training whose two entries share a
+    // bank starts marked, because its load loses the bank to its store
+    // whenever the two are allocated in one group. The sweep drops a copy as
+    // it clears its row.
     wire    [   IDX_W-1:0] st_index;
     wire    [   IDX_W-1:0] ld_index;
     reg     [  RECENT-1:0] st_match;
     reg     [  RECENT-1:0] st_take;
     reg     [  RECENT-1:0] mid_valid;
-    reg     [   IDX_W-1:0] mid_index   [0:RECENT-1];
+    reg     [   IDX_W-1:0] mid_index    [0:RECENT-1];
     reg     [  RECENT-1:0] ld_match;
     reg     [  RECENT-1:0] ld_take;
-    wire    [RECENT_W-1:0] mid_victim;
+    wire                   st_held;
+    wire                   ld_held;
+    wire    [2*RECENT-1:0] free_pick;
+    wire    [2*RECENT-1:0] any_pick;
+    wire                   shortage;
+    wire    [2*RECENT-1:0] pick;
+    reg     [  RECENT-1:0] held_reg;
+    reg     [2*RECENT-1:0] pick_reg;
+    reg                    shortage_reg;
+    wire    [  RECENT-1:0] st_victim;
+    wire    [  RECENT-1:0] ld_victim;
+    wire    [  RECENT-1:0] last_take;
+    wire    [  RECENT-1:0] passed;
     wire    [RECENT_W-1:0] victim_next;
+    wire    [  RECENT-1:0] new_copy;
+    wire    [  RECENT-1:0] first_mark;
+    wire    [  RECENT-1:0] kept_mark;
+    wire    [  RECENT-1:0] used_write;
+    reg     [  RECENT-1:0] recent_mark;
+    reg     [  RECENT-1:0] recent_drop;
     integer                m;
+
+    // first two candidates in turn from the pointer, each one-hot
+    function [2*RECENT-1:0] first_two;
+        input [RECENT_W-1:0] pointer;
+        input [RECENT-1:0] candidate;
+        integer n;
+        reg [2*RECENT-1:0] order;
+        reg [2*RECENT-1:0] first;
+        reg [2*RECENT-1:0] second;
+        reg seen_one;
+        reg seen_two;
+        begin
+            for (n = 0; n < RECENT; n = n + 1) begin
+                order[n]        = candidate[n] && (n[RECENT_W-1:0] >= pointer);
+                order[n+RECENT] = candidate[n] && (n[RECENT_W-1:0] < pointer);
+            end
+            first    = {(2 * RECENT) {1'b0}};
+            second   = {(2 * RECENT) {1'b0}};
+            seen_one = 1'b0;
+            seen_two = 1'b0;
+            for (n = 0; n < 2 * RECENT; n = n + 1) begin
+                first[n]  = order[n] && !seen_one;
+                second[n] = order[n] && seen_one && !seen_two;
+                seen_two  = seen_two || (order[n] && seen_one);
+                seen_one  = seen_one || order[n];
+            end
+            first_two = {
+                second[2*RECENT-1:RECENT] | second[RECENT-1:0],
+                first[2*RECENT-1:RECENT] | first[RECENT-1:0]
+            };
+        end
+    endfunction
+
+    // copies from the pointer up to the last one taken
+    function [RECENT-1:0] passed_range;
+        input [RECENT_W-1:0] pointer;
+        input [RECENT-1:0] last;
+        integer n;
+        integer k;
+        reg [RECENT-1:0] from_pointer;
+        reg [RECENT-1:0] up_to_last;
+        begin
+            for (n = 0; n < RECENT; n = n + 1) begin
+                from_pointer[n] = (n[RECENT_W-1:0] >= pointer);
+                up_to_last[n]   = 1'b0;
+                for (k = n; k < RECENT; k = k + 1) begin
+                    up_to_last[n] = up_to_last[n] | last[k];
+                end
+            end
+            if ((|last) && !(|(last & from_pointer))) begin
+                passed_range = from_pointer | up_to_last;
+            end else begin
+                passed_range = from_pointer & up_to_last;
+            end
+        end
+    endfunction
+
+    function [RECENT_W-1:0] copy_number;
+        input [RECENT-1:0] copy;
+        integer n;
+        begin
+            copy_number = {RECENT_W{1'b0}};
+            for (n = 0; n < RECENT; n = n + 1) begin
+                if (copy[n]) begin
+                    copy_number = copy_number | n[RECENT_W-1:0];
+                end
+            end
+        end
+    endfunction
 
     assign st_index = ssit_index(train_st_bank_reg, train_st_row_reg);
     assign ld_index = ssit_index(train_ld_bank_reg, train_ld_row_reg);
+
+    // victims, one cycle ahead
+    assign free_pick = first_two(recent_victim_reg, ~recent_used_reg & ~st_match);
+    assign any_pick = first_two(recent_victim_reg, ~st_match);
+    assign pick = shortage ? any_pick : free_pick;
+
+    // fewer unmarked copies than the training may need
+    assign shortage = !(|free_pick[RECENT-1:0]) ||
+                      (!(|st_match) && !(|free_pick[2*RECENT-1:RECENT]));
+
+    always @(posedge clk) begin
+        if (rst) begin
+            held_reg     <= {RECENT{1'b0}};
+            pick_reg     <= {(2 * RECENT) {1'b0}};
+            shortage_reg <= 1'b0;
+        end else begin
+            held_reg     <= st_match;
+            pick_reg     <= pick;
+            shortage_reg <= shortage;
+        end
+    end
+
+    assign st_held   = |held_reg;
+    assign st_victim = pick_reg[RECENT-1:0];
+    assign ld_victim = st_held ? pick_reg[RECENT-1:0] : pick_reg[2*RECENT-1:RECENT];
 
     // store entry
     always @(*) begin
         for (m = 0; m < RECENT; m = m + 1) begin
             st_match[m] = recent_valid_reg[m] && (recent_index_reg[m] == st_index);
         end
+    end
+
+    always @(*) begin
         for (m = 0; m < RECENT; m = m + 1) begin
-            st_take[m]   = (|st_match) ? st_match[m] : (recent_victim_reg == m[RECENT_W-1:0]);
+            st_take[m]   = st_held ? held_reg[m] : st_victim[m];
             mid_valid[m] = recent_valid_reg[m] | st_take[m];
             mid_index[m] = st_take[m] ? st_index : recent_index_reg[m];
         end
     end
-
-    assign mid_victim = recent_victim_reg + {{(RECENT_W - 1) {1'b0}}, ~(|st_match)};
 
     // load entry
     always @(*) begin
         for (m = 0; m < RECENT; m = m + 1) begin
             ld_match[m] = mid_valid[m] && (mid_index[m] == ld_index);
         end
+    end
+
+    assign ld_held = |ld_match;
+
+    always @(*) begin
         for (m = 0; m < RECENT; m = m + 1) begin
-            ld_take[m] = (|ld_match) ? ld_match[m] : (mid_victim == m[RECENT_W-1:0]);
+            ld_take[m] = ld_held ? ld_match[m] : ld_victim[m];
         end
     end
 
-    assign victim_next = mid_victim + {{(RECENT_W - 1) {1'b0}}, ~(|ld_match)};
+    // pointer and marks after a training write
+    assign last_take   = !ld_held ? ld_victim : (!st_held ? st_victim : {RECENT{1'b0}});
+    assign victim_next = (|last_take) ? copy_number(last_take) + RECENT_NEXT : recent_victim_reg;
+    assign passed      = shortage_reg ? {RECENT{1'b1}} : passed_range(recent_victim_reg, last_take);
+    assign new_copy    = (st_take & ~held_reg) | (ld_take & ~ld_match);
+    assign first_mark  = ld_take & ~ld_match & {RECENT{~train_split_reg}};
+    assign kept_mark   = (recent_used_reg & ~passed) | recent_mark;
+    assign used_write  = (kept_mark & ~new_copy) | first_mark;
+
+    // copies that served an access without its bank, and copies swept
+    always @(*) begin
+        recent_mark = {RECENT{1'b0}};
+        for (m = 0; m < SLOTS; m = m + 1) begin
+            if (access[m] && !granted[m]) begin
+                recent_mark = recent_mark | slot_recent_match[m];
+            end
+        end
+        for (m = 0; m < RECENT; m = m + 1) begin
+            recent_drop[m] = sweep_write && (recent_index_reg[m][ROW_W-1:0] == sweep_row_reg);
+        end
+    end
 
     always @(posedge clk) begin
         if (rst) begin
             recent_valid_reg  <= {RECENT{1'b0}};
+            recent_used_reg   <= {RECENT{1'b0}};
             recent_victim_reg <= {RECENT_W{1'b0}};
         end else if (st_write) begin
             recent_valid_reg  <= mid_valid | ld_take;
+            recent_used_reg   <= used_write;
             recent_victim_reg <= victim_next;
-        end else if (sweep_write) begin
-            for (m = 0; m < RECENT; m = m + 1) begin
-                if (recent_index_reg[m][ROW_W-1:0] == sweep_row_reg) begin
-                    recent_valid_reg[m] <= 1'b0;
-                end
-            end
+        end else begin
+            recent_valid_reg <= recent_valid_reg & ~recent_drop;
+            recent_used_reg  <= (recent_used_reg | recent_mark) & ~recent_drop;
         end
     end
 
