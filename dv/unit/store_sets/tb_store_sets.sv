@@ -80,11 +80,21 @@ module tb_store_sets;
     // store entry sits in another bank it is read in the same cycle and both
     // are written in the next. Otherwise the store entry is read in the next
     // cycle, written in the one after, and the load entry written last.
-    // Requests are dropped while a training runs. The last eight indices
-    // written by training keep a copy of their entry, both entries of a
-    // training copied in its store-write cycle (store first), and a copy is
-    // used ahead of the table. A write to a held index updates it, any other
-    // replaces the entries in turn.
+    // Requests are dropped while a training runs. Eight indices written by
+    // training keep a copy of their entry, both entries of a training copied
+    // in its store-write cycle (store first), and a copy is used ahead of the
+    // table. A write to a held index updates it in place. New copies take
+    // the first copies from the hand on whose used mark is clear, passing
+    // over the copy that holds the store entry, the store before the load.
+    // The marks from the hand up to the last copy taken are cleared and the
+    // hand moves past it. When fewer marks are clear than the training may
+    // need (two, or one when the store entry is held), every mark is cleared
+    // and the first copies from the hand are taken. The held copy and the
+    // victims are those of the cycle before the write. A copy that serves an
+    // access without its bank is marked, and the load copy of a training
+    // within one bank starts marked. The sweep clears one row of every bank
+    // per cycle unless training writes, and drops the copies of that row. A
+    // training read of the row being swept reads an invalid entry.
     bit                  ssit_valid[SSIT];
     logic [         5:0] ssit_id   [SSIT];
     bit                  lfst_valid[LFST];
@@ -95,7 +105,17 @@ module tb_store_sets;
     logic [   IDX_W-1:0] recent_index       [RECENT];
     bit                  recent_set         [RECENT];
     logic [         5:0] recent_id          [RECENT];
+    bit                  recent_used        [RECENT];
     int                  recent_victim;
+    int                  decide_held;
+    int                  decide_first;
+    int                  decide_second;
+    bit                  decide_shortage;
+
+    bit                  sweep_active;
+    int                  sweep_row;
+    bit                  init_done;
+    logic [        31:0] period_count;
 
     bit                  look_ld            [     4];
     bit                  look_st            [     4];
@@ -142,13 +162,37 @@ module tb_store_sets;
         return -1;
     endfunction
 
-    function automatic void recent_write(input logic [IDX_W-1:0] idx, input logic [5:0] id);
-        int at;
-        at = recent_find(idx);
-        if (at < 0) begin
-            at            = recent_victim;
-            recent_victim = (recent_victim + 1) % RECENT;
+    // held copy and victims of a training write in the next cycle
+    function automatic void recent_decide(input logic [IDX_W-1:0] st_idx, output int held,
+                                          output int first, output int second,
+                                          output bit shortage);
+        int found;
+        held  = recent_find(st_idx);
+        found = 0;
+        for (int n = 0; n < RECENT; n++) begin
+            int at = (recent_victim + n) % RECENT;
+            if (!recent_used[at] && at != held) begin
+                if (found == 0) first = at;
+                if (found == 1) second = at;
+                found++;
+            end
         end
+        shortage = found < ((held < 0) ? 2 : 1);
+        if (shortage) begin
+            found = 0;
+            for (int n = 0; n < RECENT; n++) begin
+                int at = (recent_victim + n) % RECENT;
+                if (at != held) begin
+                    if (found == 0) first = at;
+                    if (found == 1) second = at;
+                    found++;
+                end
+            end
+        end
+    endfunction
+
+    function automatic void recent_fill(input int at, input logic [IDX_W-1:0] idx,
+                                        input logic [5:0] id);
         recent_valid[at] = 1;
         recent_index[at] = idx;
         recent_set[at]   = 1;
@@ -163,8 +207,15 @@ module tb_store_sets;
     task automatic model_reset();
         foreach (ssit_valid[i]) ssit_valid[i] = 0;
         foreach (lfst_valid[i]) lfst_valid[i] = 0;
-        foreach (recent_valid[i]) recent_valid[i] = 0;
+        foreach (recent_valid[i]) begin
+            recent_valid[i] = 0;
+            recent_used[i]  = 0;
+        end
         recent_victim = 0;
+        sweep_active  = 1;
+        sweep_row     = 0;
+        init_done     = 0;
+        period_count  = 0;
         foreach (look_ld[i]) begin
             look_ld[i] = 0;
             look_st[i] = 0;
@@ -178,21 +229,41 @@ module tb_store_sets;
     // One clock cycle: inputs are already driven. Checks the DUT outputs,
     // then advances the model across the edge.
     task automatic step();
-        bit                  granted      [   4];
-        bit                  access       [   4];
-        int                  recent_at    [   4];
-        logic [   IDX_W-1:0] idx          [   4];
+        bit                  granted      [     4];
+        bit                  access       [     4];
+        int                  recent_at    [     4];
+        logic [   IDX_W-1:0] idx          [     4];
         bit                  exp_conflict;
         bit                  exp_valid;
         logic [SQ_PTR_W-1:0] exp_ptr;
-        bit                  store_hit    [LFST];
-        logic [SQ_PTR_W-1:0] store_ptr    [LFST];
-        bit                  read_bank    [   4];
+        bit                  store_hit    [  LFST];
+        logic [SQ_PTR_W-1:0] store_ptr    [  LFST];
+        bit                  read_bank    [     4];
         bit                  start;
+        bit                  sweep_write;
+        bit                  period_due;
+        bit                  mark         [RECENT];
+        int                  st_new;
+        int                  ld_new;
+        int                  last;
+        int                  held;
+        int                  first;
+        int                  second;
+        bit                  shortage;
 
         #1;
         foreach (read_bank[b]) read_bank[b] = 0;
-        start = (train_step == 0) && train_valid && enable;
+        foreach (mark[i]) mark[i] = 0;
+        st_new      = -1;
+        ld_new      = -1;
+        held        = decide_held;
+        first       = decide_first;
+        second      = decide_second;
+        shortage    = decide_shortage;
+        recent_decide(train_st_idx, decide_held, decide_first, decide_second, decide_shortage);
+        start       = (train_step == 0) && train_valid && enable && init_done;
+        sweep_write = sweep_active && !(train_step == 3 || train_step == 4);
+        period_due  = (clear_period != 0) && (period_count >= clear_period - 32'd1);
         if (train_step == 1) begin
             read_bank[train_ld_idx[10:9]] = 1;
             if (train_split) read_bank[train_st_idx[10:9]] = 1;
@@ -210,7 +281,10 @@ module tb_store_sets;
             recent_at[k] = recent_find(idx[k]);
             if (access[k] && !granted[k]) begin
                 exp_conflict = 1;
-                if (recent_at[k] >= 0) served_conflicts++;
+                if (recent_at[k] >= 0) begin
+                    served_conflicts++;
+                    mark[recent_at[k]] = 1;
+                end
             end
             if (alloc_ssit[k*IDX_W+:IDX_W] !== idx[k]) fail("alloc ssit index");
         end
@@ -226,7 +300,7 @@ module tb_store_sets;
         for (int k = 0; k < 4; k++) begin
             exp_valid = 0;
             exp_ptr   = 'x;
-            if (look_ld[k] && look_set[k] && !flush_valid) begin
+            if (look_ld[k] && look_set[k] && init_done && !flush_valid) begin
                 if (lfst_valid[look_id[k]]) begin
                     exp_valid = 1;
                     exp_ptr   = lfst_ptr[look_id[k]];
@@ -257,7 +331,7 @@ module tb_store_sets;
         // LFST update from the previous group
         foreach (store_hit[e]) store_hit[e] = 0;
         for (int k = 0; k < 4; k++) begin
-            if (look_st[k] && look_set[k]) begin
+            if (look_st[k] && look_set[k] && init_done) begin
                 store_hit[look_id[k]] = 1;
                 store_ptr[look_id[k]] = look_sq[k];
             end
@@ -308,18 +382,21 @@ module tb_store_sets;
                 trainings++;
             end
             1: begin
-                train_ld_has = ssit_valid[train_ld_idx];
-                train_ld_id  = ssit_id[train_ld_idx];
+                train_ld_has = ssit_valid[train_ld_idx] &&
+                               !(sweep_write && train_ld_idx[8:0] == sweep_row);
+                train_ld_id = ssit_id[train_ld_idx];
                 if (train_split) begin
-                    train_st_has = ssit_valid[train_st_idx];
-                    train_st_id  = ssit_id[train_st_idx];
+                    train_st_has = ssit_valid[train_st_idx] &&
+                                   !(sweep_write && train_st_idx[8:0] == sweep_row);
+                    train_st_id = ssit_id[train_st_idx];
                 end
                 train_step = train_split ? 3 : 2;
             end
             2: begin
-                train_st_has = ssit_valid[train_st_idx];
-                train_st_id  = ssit_id[train_st_idx];
-                train_step   = 3;
+                train_st_has = ssit_valid[train_st_idx] &&
+                               !(sweep_write && train_st_idx[8:0] == sweep_row);
+                train_st_id = ssit_id[train_st_idx];
+                train_step = 3;
             end
             3: begin
                 if (train_ld_has && train_st_has)
@@ -336,8 +413,34 @@ module tb_store_sets;
                     ssit_valid[train_ld_idx] = 1;
                     ssit_id[train_ld_idx]    = train_target;
                 end
-                recent_write(train_st_idx, train_target);
-                recent_write(train_ld_idx, train_target);
+                if (held >= 0) begin
+                    recent_fill(held, train_st_idx, train_target);
+                end else begin
+                    st_new = first;
+                    recent_fill(st_new, train_st_idx, train_target);
+                end
+                begin
+                    int at = recent_find(train_ld_idx);
+                    if (at >= 0) begin
+                        recent_fill(at, train_ld_idx, train_target);
+                    end else begin
+                        ld_new = (held >= 0) ? first : second;
+                        recent_fill(ld_new, train_ld_idx, train_target);
+                    end
+                end
+                last = (ld_new >= 0) ? ld_new : st_new;
+                if (shortage) begin
+                    foreach (recent_used[i]) recent_used[i] = 0;
+                end else if (last >= 0) begin
+                    for (int n = 0; n < RECENT; n++) begin
+                        int at = (recent_victim + n) % RECENT;
+                        recent_used[at] = 0;
+                        if (at == last) break;
+                    end
+                end
+                if (last >= 0) recent_victim = (last + 1) % RECENT;
+                if (st_new >= 0) recent_used[st_new] = 0;
+                if (ld_new >= 0) recent_used[ld_new] = !train_split;
                 train_step = train_split ? 0 : 4;
             end
             default: begin
@@ -346,13 +449,39 @@ module tb_store_sets;
                 train_step               = 0;
             end
         endcase
+
+        // used marks, then the sweep
+        foreach (mark[i]) if (mark[i] && i != st_new && i != ld_new) recent_used[i] = 1;
+        if (sweep_write) begin
+            for (int b = 0; b < 4; b++) ssit_valid[{2'(b), 9'(sweep_row)}] = 0;
+            foreach (recent_valid[i]) begin
+                if (recent_index[i][8:0] == sweep_row) begin
+                    recent_valid[i] = 0;
+                    recent_used[i]  = 0;
+                end
+            end
+        end
+
+        if (clear_period == 0 || period_due) period_count = 0;
+        else period_count++;
+        if (sweep_write && sweep_row == ROWS - 1) begin
+            sweep_active = 0;
+            sweep_row    = 0;
+            init_done    = 1;
+        end else if (sweep_write) begin
+            sweep_row++;
+        end else if (period_due) begin
+            sweep_active = 1;
+        end
     endtask
 
     // ========================================================================
     // Stimulus
     // ========================================================================
-    logic [63:0] load_pc [12];
+    logic [63:0] load_pc[12];
     logic [63:0] store_pc[12];
+    logic [63:0] pair_load_pc[5];
+    logic [63:0] pair_store_pc[5];
 
     task automatic idle_inputs();
         alloc_ld = '0;
@@ -392,6 +521,16 @@ module tb_store_sets;
     // train, then wait for the sequence to finish
     task automatic train_pair(input int ld, input int st);
         cycle(1, ld, st);
+        repeat (5) cycle(0, 0, 0);
+    endtask
+
+    task automatic train_index(input logic [IDX_W-1:0] ld, input logic [IDX_W-1:0] st);
+        #1;
+        train_valid      = 1'b1;
+        train_load_ssit  = ld;
+        train_store_ssit = st;
+        step();
+        idle_inputs();
         repeat (5) cycle(0, 0, 0);
     endtask
 
@@ -536,7 +675,9 @@ module tb_store_sets;
         step();
         idle_inputs();
 
-        // eight later training writes push it out, so it goes unpredicted
+        // That copy survives eight later training writes, because it has
+        // served. Load 1 never served, so its copy is pushed out and a group
+        // in which it loses its bank leaves it unpredicted.
         train_pair(4, 4);
         train_pair(5, 5);
         train_pair(6, 6);
@@ -549,6 +690,14 @@ module tb_store_sets;
         step();
         idle_inputs();
         if (conflicts == count_before) fail("bank conflict not flagged");
+        expect_mask = 4'b0100;
+        cycle(0, 0, 0);
+        #1;
+        drive_slot(0, 0, pc_for(1, 7));
+        drive_slot(1, 1, store_pc[2]);
+        drive_slot(2, 0, load_pc[1]);
+        step();
+        idle_inputs();
         expect_mask = 4'b0000;
         cycle(0, 0, 0);
 
@@ -587,6 +736,63 @@ module tb_store_sets;
         cycle(0, 0, 0);
         repeat (2) cycle(0, 0, 0);
 
+        // Five store and load pairs, each pair in one bank and one group,
+        // trained in the first pass of a loop. Their load copies keep
+        // serving, so no load goes unpredicted from the second pass on.
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        for (int i = 0; i < 5; i++) begin
+            pair_load_pc[i]  = pc_for(i % 4, 400 + i);
+            pair_store_pc[i] = pc_for(i % 4, 420 + i);
+        end
+        for (int pass = 0; pass < 4; pass++) begin
+            for (int i = 0; i < 5; i++) begin
+                #1;
+                drive_slot(0, 1, pair_store_pc[i]);
+                drive_slot(1, 0, pair_load_pc[i]);
+                step();
+                idle_inputs();
+                if (pass > 0) expect_mask = 4'b0010;
+                cycle(0, 0, 0);
+                if (pass == 0) train_index(index_of(pair_load_pc[i]), index_of(pair_store_pc[i]));
+            end
+        end
+
+        // A training reads the load entry in the cycle the sweep clears its
+        // row, so the load leaves its old set, whose store is still in the
+        // last-fetched store table.
+        #1;
+        flush_valid = 1'b1;
+        step();
+        idle_inputs();
+        train_index(index_of(pc_for(2, 460)), index_of(pc_for(3, 470)));
+        #1;
+        drive_slot(0, 1, pc_for(3, 470));
+        step();
+        idle_inputs();
+        cycle(0, 0, 0);
+        #1;
+        clear_period = 32'd1;
+        step();
+        idle_inputs();
+        clear_period = 32'd0;
+        repeat (459) cycle(0, 0, 0);
+        #1;
+        train_valid      = 1'b1;
+        train_load_ssit  = index_of(pc_for(2, 460));
+        train_store_ssit = index_of(pc_for(0, 460));
+        step();
+        idle_inputs();
+        repeat (ROWS - 460 + 8) cycle(0, 0, 0);
+        #1;
+        drive_slot(0, 0, pc_for(2, 460));
+        step();
+        idle_inputs();
+        expect_mask = 4'b0000;
+        cycle(0, 0, 0);
+
         // disabled predictor makes no prediction
         enable = 1'b0;
         group2(1, 0, 0, 0);
@@ -594,8 +800,13 @@ module tb_store_sets;
         cycle(0, 0, 0);
         enable = 1'b1;
 
-        // random traffic
-        for (int i = 0; i < CYCLES; i++) random_cycle();
+        // random traffic, the second half with periodic sweeps
+        for (int i = 0; i < CYCLES; i++) begin
+            if (i == CYCLES / 2) clear_period = 32'd700;
+            random_cycle();
+        end
+        clear_period = 32'd0;
+        while (sweep_active) random_cycle();
         enable = 1'b1;
         repeat (6) cycle(0, 0, 0);
 
@@ -611,8 +822,6 @@ module tb_store_sets;
         clear_period = 32'd600;
         repeat (600 + ROWS + 10) cycle(0, 0, 0);
         clear_period = 32'd0;
-        foreach (ssit_valid[i]) ssit_valid[i] = 0;
-        foreach (recent_valid[i]) recent_valid[i] = 0;
         group2(1, 3, 0, 3);
         expect_mask = 4'b0000;
         cycle(0, 0, 0);
