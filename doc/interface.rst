@@ -708,7 +708,7 @@ that section and of this one.
    Case                                           Outcome
    =============================================  ==============================================
    Two accesses of one group on one SSIT bank     The later one is unpredicted unless its entry
-                                                  is among the last eight written by training.
+                                                  is among the eight kept in flops.
    Store and load of one set in one group         The load sees the store allocated earlier in
                                                   the same cycle.
    Recorded store resolves in the cycle the load  The load does not wait, or is woken at once.

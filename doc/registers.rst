@@ -132,11 +132,16 @@ store set. Allocation groups see them from the third cycle after the squash
 the fourth when they share a bank. A squash that arrives while a training is in
 progress does not train.
 
-Each SSIT bank is read once per allocation cycle. The last eight SSIT entries
-written by training are also kept in flops, and an access whose entry is among
-them takes it from there. Any other access that meets a bank already taken in
+Each SSIT bank is read once per allocation cycle. Eight SSIT entries written by
+training are also kept in flops, and an access whose entry is among them takes
+it from there. A kept entry is marked when it serves an access that lost its
+bank, and when a training's two entries share a bank, its load entry is marked
+as it is kept. Training replaces unmarked entries first and clears the marks it
+passes over. Any other access that meets a bank already taken in
 its group, by an earlier access or by a training read, goes unpredicted. The
-sweep drops a kept entry when it clears the entry's row. PRED_CONFLICT counts
+sweep drops a kept entry when it clears the entry's row, and a training that
+reads an entry in the cycle the sweep clears its row treats the entry as
+invalid. PRED_CONFLICT counts
 every cycle in which a bank was asked twice, whether or not a kept entry served
 the access.
 
