@@ -11,7 +11,9 @@ it and reported faults they could show. A second review of the plan added six
 cases, and the two protocol models (``make model``) found four more. The change
 from one replay at a time to the replay pipeline was reviewed in the same way and
 added eight cases. The address check of the unresolved flag was reviewed in the
-same way and added five cases, and the pipe model then found three more. Each
+same way and added five cases, and the pipe model then found three more. The
+change to the dependence predictor was reviewed in the same way after the two
+cases that motivated it, and the review added seven. Each
 finding names the failing case, its severity, the fix and the test or run that
 covers it. Tests are named as the regression names them (``make test``), with
 their seeds. Where the covering test is not yet written or does not pass, the
@@ -296,3 +298,69 @@ noted without a case.
      - Data corruption
      - A flagged load is decided only once every older SQ entry has left, and until then it neither passes nor replays.
      - Model ``lsu_pipe``. ``make formal`` job ``replay_check`` (checked rule), ``unit.replay`` (the undecided wait), and ``top.achk_same_granule.rvwmo.149`` and ``.tso.150``. No directed test of this exact sequence.
+
+3. Dependence Predictor
+=======================
+
+A per-squash log of the program run ``prog_rate.producer_consumer.rvwmo.117``
+(``+PRED_LOG``) and the directed test ``pred_repeat`` found the first two cases
+below. The predictor was then changed to keep eight SSIT entries written by
+training in flops and to write both entries of a training together, and that
+change was reviewed by a reviewer who had no part in it, given the requirements
+and the plan only.
+
+.. list-table:: Dependence predictor
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SP-1
+     - In the consume loop of producer_consumer, ``sw t0,0(s2)`` (PC 0x1009a) and the next ``lw t0,0(s2)`` (PC 0x10070) both map to SSIT bank 2 and are allocated in one group. The load loses the bank, goes unpredicted and squashes in every round (27 of 37 squashes). A store and load pair repeated back to back collides the same way, so the second pair of each group squashes again.
+     - Target missed
+     - Eight flop copies of SSIT entries written by training serve any access whose entry they hold, ahead of the table.
+     - ``prog_rate.producer_consumer.rvwmo.117`` (54.9 replays per thousand committed loads before the fix, 11.2 after), ``top.pred_repeat.rvwmo.181`` and ``top.pred_repeat.tso.182`` (back-to-back phases), ``unit.store_sets``
+   * - SP-2
+     - The first pair allocated after the flush of a training squash, three cycles after the squash, reads the SSIT entries from before the training and squashes once more.
+     - Target missed
+     - Training reads a load and a store entry in different banks in one cycle and writes both entries and both copies in the next.
+     - ``unit.store_sets`` (the earliest group that sees a training), ``top.pred_repeat.rvwmo.181`` and ``.tso.182`` (800 pairs, 10 squashes, all allowed)
+   * - SP-3
+     - The motivating pair shares a bank, so its two entries are read one after the other and allocation sees them only from the fourth cycle after the squash. A pair allocated in the third cycle squashes once more.
+     - Target missed (one squash per training)
+     - None. Starting the reads in the squash cycle puts the flush compare in front of the SSIT read. Listed as known issue KW-26.
+     - ``unit.store_sets`` (earliest group for one bank and for two)
+   * - SP-4
+     - Copies replaced in turn hold the last four trainings whether or not they serve. A loop of five pairs, each with its store and load on one bank, evicts the copy that the next pair needs, and one load squashes in every iteration.
+     - Target missed
+     - Second-chance replacement. A copy is marked when it serves an access that lost its bank, the load copy of a one-bank training starts marked, and training replaces unmarked copies first.
+     - ``unit.store_sets`` (the five-pair loop, no load unpredicted from the second pass on), assertions ``a_second_chance``, ``a_serving_copy_marked``, ``a_used_is_valid``
+   * - SP-5
+     - A training read of a row in the cycle the sweep clears it returns the old set id, which the training writes back, so the entry survives the clear. A training write and a sweep write in one cycle also meet on one write port.
+     - Lesser (the predictor is a hint)
+     - A training read of the row the sweep clears in that cycle reads as invalid. A training write wins and the sweep pauses for that cycle. The one-cycle-later read of a one-bank training is left as known issue KW-28.
+     - ``unit.store_sets`` (a load read meeting the sweep, random traffic with sweeps), assertions ``a_swept_load_read_invalid``, ``a_swept_store_read_invalid``, ``a_sweep_drops_copies``
+   * - SP-6
+     - A copy without its own valid bit answers for a stale index after reset, and a load and store aliasing to one SSIT index could fill two copies with one index, which a later merge updates only in part.
+     - Lesser
+     - No change. Every copy has a valid bit that reset and the sweep clear, and the load entry of a training matches the store's new copy and updates it in place.
+     - ``unit.store_sets``, assertion ``a_copy_equals_shadow`` (every valid copy equals the table entry for its index)
+   * - SP-7
+     - If the copy hit were registered and the copy read a cycle later, a training that replaces that copy in between would hand another index's entry to the access.
+     - Lesser
+     - No change. The copies are compared and the entry selected in the allocation cycle, against the copies as they stand, and the selected entry is registered with the bank read.
+     - ``unit.store_sets``, assertion ``a_copy_equals_shadow``
+   * - SP-8
+     - A write of the clear period in the middle of a sweep, or a period below the 512 cycles of a sweep, is not specified.
+     - Lesser
+     - A write does not restart the count or a running sweep, and a period that ends during a sweep starts none (``doc/registers.rst``, PRED_CLEAR).
+     - ``unit.store_sets`` (random traffic with sweeps every 700 cycles). No directed test of a write during a sweep.
+   * - SP-9
+     - The reviewer estimated 2.6 to 2.9 ns for the allocation path through the bank read, the copy select, the LFST read, the in-group bypass and the load queue write, which the budget table of the plan does not list.
+     - Timing risk
+     - No change. The copy compare runs beside the bank read, and the victim is picked one cycle before the training write.
+     - ``make synth`` (worst paths of the top in ``syn/README.rst``, none in the predictor)
+

@@ -124,6 +124,28 @@ corruption or hangs seen in any run.
        resolve event, the wrap marking in L1 to L3, SC, AMO, IO and faulted
        entries in the replay proofs, and the full-width counter and table are
        in no proof (``formal/README.rst``).
+   * - KW-26
+     - A training whose load and store entries share an SSIT bank is seen by
+       allocation only from the fourth cycle after the squash
+     - The two entries are read one after the other, so a pair allocated in
+       the third cycle after the squash can squash once more. Entries in two
+       banks are seen from the third cycle. Starting the reads in the squash
+       cycle would put the flush compare in front of the SSIT read (review
+       SP-3).
+   * - KW-27
+     - An access that meets a taken SSIT bank goes unpredicted when its entry
+       is not among the eight kept in flops
+     - Each bank has one read per cycle. Kept entries that serve such accesses
+       are replaced last, so a loop needs no more than eight of them. It costs
+       squashes, never correctness.
+   * - KW-28
+     - No training is done during the first SSIT sweep after reset (512
+       cycles), and a one-bank training can write back the set of a load entry
+       that the sweep cleared in the cycle after its read
+     - The table is not reset, so nothing is trained until the first sweep
+       ends. In ``prog_rate.producer_consumer.rvwmo.117``, 3 of the 6
+       remaining squashes fall in that time. A load entry kept by the second
+       case keeps its old set for one more clear period.
    * - KW-29
      - A cut SC or AMO that the two-hart graph lacked would be found only when
        a load or the final memory read its value
