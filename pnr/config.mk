@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : layout of the load-store unit at reduced sizes
+# config.mk : layout of the load-store unit
 # ============================================================================
 # Read by the stock flow through DESIGN_CONFIG. SYNTH_NETLIST_FILES and
 # WORK_HOME are given by the make pnr target.
@@ -35,6 +35,15 @@ export ADDITIONAL_LIBS           = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.l
 export MACRO_PLACE_HALO          = 2 2
 export GDS_ALLOW_EMPTY           = fake.*
 
+# The macro's signal pins lie on M4 along one edge, in line with its own M4
+# power stripes. Placed by the macro placer, one macro left M4 violations
+# against the power straps at that edge after routing. The script places
+# both at the west edge of the core with their pins facing east, the pins on
+# the M4 tracks and the pin edge 1.8 um short of the next M5 strap pair. The
+# wider row halo keeps the power vias of the rows clear of the pin escape.
+export MACRO_PLACEMENT_TCL       = $(PNR_CONFIG_DIR)place_macros.tcl
+export MACRO_ROWS_HALO_X         = 4.32
+
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
@@ -48,8 +57,23 @@ export PLACE_DENSITY             = 0.60
 # ----------------------------------------------------------------------------
 export TNS_END_PERCENT           = 100
 export SETUP_SLACK_MARGIN        = 0
-export HOLD_SLACK_MARGIN         = 10
 
+# At BC the outputs are padded up to the WC latency of the port clock, and
+# routing took up to 20 ps of hold slack off these long buffer chains.
+export HOLD_SLACK_MARGIN         = 30
+
+# ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+# The port delays count from the expected insertion delay of the tree
+# (pnr/sizes.mk), which holds only if every register sees nearly the same
+# latency. Without a limit the full-size tree came to 272 ps of skew and
+# hold could not be met. The limit is handed to the router by tools/pnr.mk.
+export PNR_CLOCK_SKEW_LIMIT      = 60
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
 # The reset is timed again once placement has buffered it
 export PRE_RESIZE_TCL                   = $(PNR_CONFIG_DIR)time_reset.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_CONFIG_DIR)time_reset.tcl
