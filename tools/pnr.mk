@@ -7,7 +7,7 @@
 
 include pnr/sizes.mk
 
-PNR_OUT          := $(BUILD)/pnr
+PNR_OUT          := $(BUILD)/$(PNR_OUT_NAME)
 PNR_TOP          := nb_lsu
 NUM_CORES        ?= 4
 
@@ -23,7 +23,7 @@ PNR_EQ_DIR       := $(PNR_OUT)/eq
 PNR_GATE_DIR     := $(PNR_OUT)/gate
 
 PNR_RTL          := $(filter-out +incdir+%,$(shell cat $(RTL_F))) $(wildcard rtl/include/*.vh)
-PNR_LAYOUT_FILES := pnr/config.mk pnr/nb_lsu.sdc pnr/time_reset.tcl pnr/sizes.mk
+PNR_LAYOUT_FILES := pnr/config.mk pnr/nb_lsu.sdc pnr/time_reset.tcl pnr/place_macros.tcl pnr/sizes.mk
 
 # ----------------------------------------------------------------------------
 # Synthesis at the layout's sizes, with stages kept for the equivalence check
@@ -38,14 +38,20 @@ $(PNR_SYNTH_NET): $(PNR_RTL) $(PNR_LAYOUT_FILES) tools/synth.tcl tools/pnr_synth
 # ----------------------------------------------------------------------------
 # Stock flow under the router, from the synthesized netlist to GDS
 # ----------------------------------------------------------------------------
+# The clock tree's skew limit is laypnr's clock_tree_synthesis -max_skew,
+# given through the flow's CTS_ARGS with the flow's own two options. The
+# value is the config's PNR_CLOCK_SKEW_LIMIT, expanded by the flow once it
+# has read the config. The flow runs serially, because under make -j its
+# stage rules lose the SDC files of the floorplan and global route steps.
 $(PNR_ROUTED_NET): $(PNR_SYNTH_NET)
 	@test -n "$(PNR_ROUTER)" || { echo "pnr: router not found"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not hold the flow"; exit 1; }
 	@rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(abspath $(PNR_FLOW_DIR)) \
 	  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(NUM_CORES) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_SYNTH_NET)) \
+	  'CTS_ARGS=-sink_clustering_enable -repair_clock_nets -max_skew $$(PNR_CLOCK_SKEW_LIMIT)' \
 	  > $(PNR_FLOW_DIR)/flow.log 2>&1 || { tail -40 $(PNR_FLOW_DIR)/flow.log; exit 1; }
 
 # ----------------------------------------------------------------------------
@@ -73,6 +79,13 @@ empty            :=
 space            := $(empty) $(empty)
 PNR_EQ_LIBS      := $(subst $(space),$(comma)$(space),$(foreach lib,$(strip $(SYNTH_CELL_LIBS)),'$(lib)'))
 
+# Wall-clock budget of the check in seconds; the full-size block gets two hours
+ifeq ($(PNR_SIZE),full)
+PNR_EQ_BUDGET    := 7200
+else
+PNR_EQ_BUDGET    := 3600
+endif
+
 $(PNR_EQ_DIR)/eq.pass: $(PNR_ROUTED_NET)
 	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
 	gatesyn ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMETERS)) \
@@ -93,7 +106,7 @@ $(PNR_EQ_DIR)/eq.pass: $(PNR_ROUTED_NET)
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: report.json"; \
-	  echo "budget_wall_s: 3600"; \
+	  echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
 	  echo "threads: $(NUM_CORES)"; } > $(PNR_EQ_DIR)/job.yaml
 	cd $(PNR_EQ_DIR) && eqcheck --config job.yaml > eq.log 2>&1; rc=$$?; \
 	  tail -5 eq.log; { echo "equivalence exit $$rc"; grep -o 'Verdict: [A-Z]*' eq.log; } > result.txt; \
