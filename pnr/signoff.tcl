@@ -153,6 +153,48 @@ report_checks -path_delay max -corner [lindex $corners 0] -group_path_count 5
 report_checks -path_delay min -corner [lindex $corners end] -group_path_count 5
 
 # ----------------------------------------------------------------------------
+# Port hold at BC with the port clock at the BC tree
+# ----------------------------------------------------------------------------
+# The SDC gives the port clock the WC insertion delay at both corners, which
+# makes input hold at BC optimistic. The port paths are timed again at the
+# last corner with the port clock moved to the middle of that corner's own
+# insertion delay.
+set hold_corner [lindex $corners end]
+set port_clock  [get_clocks -quiet clk_ports]
+with_output_to_variable latency_text {
+    report_clock_latency -clocks clk -corner $hold_corner -digits 1
+}
+set tree_latency ""
+foreach line [split $latency_text "\n"] {
+    if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> earliest latest]} {
+        set tree_latency [expr {($earliest + $latest) / 2.0}]
+        break
+    }
+}
+
+set port_paths {}
+if {$port_clock ne "" && $tree_latency ne ""} {
+    set_clock_latency -source $tree_latency $port_clock
+    set port_paths [concat \
+        [find_timing_paths -path_delay min -corner $hold_corner -from [all_inputs]] \
+        [find_timing_paths -path_delay min -corner $hold_corner -to [all_outputs]]]
+}
+if {[llength $port_paths] == 0} {
+    fail "port hold at $hold_corner not timed at its tree latency"
+} else {
+    set port_hold [get_property [lindex $port_paths 0] slack]
+    foreach path $port_paths {
+        set port_hold [expr {min($port_hold, [get_property $path slack])}]
+    }
+    note "Clock latency $hold_corner (ps)" [format %.1f $tree_latency]
+    note "Worst port hold slack $hold_corner (ps)" [format %.1f $port_hold]
+    if {$port_hold < 0} {
+        fail "port hold at $hold_corner with the port clock at its tree latency"
+    }
+    report_checks -path_delay min -corner $hold_corner -from [all_inputs]
+}
+
+# ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
 set out [open $report w]
