@@ -74,10 +74,14 @@ PNR_FAST_LIBS    := $(subst _SS_,_FF_,$(SYNTH_CELL_LIBS))
 # Equivalence of the routed netlist and the RTL
 # ----------------------------------------------------------------------------
 # The checker refuses inputs in its working folder, so they lie one below.
+# The RAM macro comes from its Liberty view rather than from the box file of
+# gatesyn ref, because the synthesis stages that guide the search name the
+# macro too and are read without the box file; with it the checker left the
+# stages out and searched unguided.
 comma            := ,
 empty            :=
 space            := $(empty) $(empty)
-PNR_EQ_LIBS      := $(subst $(space),$(comma)$(space),$(foreach lib,$(strip $(SYNTH_CELL_LIBS)),'$(lib)'))
+PNR_EQ_LIBS      := $(subst $(space),$(comma)$(space),$(foreach lib,$(strip $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)),'$(lib)'))
 
 # Wall-clock budget of the check in seconds; the full-size block gets two hours
 ifeq ($(PNR_SIZE),full)
@@ -95,8 +99,8 @@ $(PNR_EQ_DIR)/eq.pass: $(PNR_ROUTED_NET)
 	cp $(PNR_ROUTED_NET) $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
 	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - 'in/ref.v'"; \
+	  echo "  - 'in/net.v'"; \
 	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
 	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	  echo "liberty_files: [$(PNR_EQ_LIBS)]"; \
