@@ -24,19 +24,19 @@ which reports them as known.
      - Test or target
      - Measured and cause
    * - KT-5
-     - Layout of the full-size block at 360 MHz (``make pnr`` at the default
-       sizes)
-     - Two attempts missed. In the first, hold failed at the clock tree
-       (-358.9 ps after 42,500 hold buffers), because the input delays were
-       counted from the clock source and the clock reaches the registers 245
-       to 518 ps later. In the second, with port delays taken from a register
-       clock pin and a 60 ps skew limit, every net was routed and the clock was
-       met at both corners (WC setup +309.1 ps and hold +15.7 ps, BC setup
-       +1,438.2 ps and hold +13.2 ps), but the router left 314 DRC violations on
-       M4 against the power straps at the pin edge of one premature-value macro.
-       The routed netlist of that run was not checked for equivalence. The
-       second attempt's settings are not in ``make pnr``, which therefore lays
-       the block out at reduced sizes (``pnr/README.rst``).
+     - Layout of the full-size block at 360 MHz (``make pnr PNR_SIZE=full``)
+     - Four attempts missed, two in each release, and the reduced-size run
+       stays the release check. The best run, with the port delays counted
+       from a virtual port clock at the tree's insertion delay, the 60 ps skew
+       limit and the scripted macro placement, routed every net with no DRC
+       violation and met setup at both corners (WC +322.3 ps, BC +1,218.9 ps)
+       and hold at WC (+54.7 ps), but missed hold at BC by 48.9 ps at 465
+       output endpoints. The port clock keeps its WC latency at BC, so every
+       output is padded with hold buffers that routing then shortened. Timed
+       with the port clock at the BC tree latency, the port paths keep
+       +53.5 ps. The equivalence check of that routed netlist had given no
+       verdict when the run was reported, and the run was made on the RTL of
+       release 1.0 (``pnr/README.rst``, section 7).
 
 1.2 Weaknesses
 --------------
@@ -95,12 +95,12 @@ corruption or hangs seen in any run.
        checks it against its own device read.
    * - KW-18
      - ``make pnr`` lays out the whole block at reduced sizes (LQ 4, SQ 4, store
-       buffer 2, SSIT 64, LFST 8, 4-bit epochs), which is about 85,000 cells
+       buffer 2, SSIT 64, LFST 8, 4-bit epochs), which is about 100,000 cells
        after synthesis, above the 40,000 aimed at
      - Many units do not shrink with the parameters, and the granule table of
        the address check keeps its 256 entries. Every array is below the macro
-       threshold at these sizes, so no register-file macro is placed. The
-       full-size attempts are KT-5.
+       threshold at these sizes, so no register-file macro is placed there. The
+       full-size run (``PNR_SIZE=full``) places both macros and is KT-5.
    * - KW-19
      - The gate-level run of ``make pnr`` covers one test (``random``, RVWMO,
        seed 1) on the synthesized netlist

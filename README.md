@@ -81,24 +81,26 @@ because the full-size layout missed after two attempts (known issue KT-5).
 
 | Figure | Value | Target or make target |
 |---|---|---|
-| Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 167 pass, 1 fails as listed in the known issues (`prog_rate.producer_consumer.rvwmo.117`) | `make test` |
+| Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 170 pass, none fails | `make test` |
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
-| Replays per thousand committed loads, ISA-simulator programs with no invalidations | memmove 5.8, list_walk 6.0, store_loop 14.3, atomic_counter 32.5, producer_consumer 54.9 (missed), copy_align at six drawn alignments 0.0 to 0.8 | at most 50, `make test` (`prog_rate.*`) |
-| Replays under two-hart traffic with one invalidation per 50 cycles | 17.0% of committed loads (10.4 per thousand for an unresolved store, 159.8 for an epoch, 192.0 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
+| Replays per thousand committed loads, ISA-simulator programs with no invalidations | memmove 5.8, list_walk 6.0, store_loop 14.3, atomic_counter 32.5, producer_consumer 11.2, copy_align at six drawn alignments 0.0 to 0.8 | at most 50, `make test` (`prog_rate.*`) |
+| Replays under two-hart traffic with one invalidation per 50 cycles | 15.4% of committed loads (13.2 per thousand for an unresolved store, 141.0 for an epoch, 180.5 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
 | Replay-port use under the replay-all filter, always-hitting loads | 8,000 replay reads for 8,000 committed loads, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
-| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 4,987 plain and 5,013 fenced runs) | `make test LITMUS=mp MODE=tso` |
+| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 4,990 plain and 5,010 fenced runs) | `make test LITMUS=mp MODE=tso` |
 | Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW (and IRIW with agent readers) in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
+| One store and load pair with a true dependence through a late store address, 100 times in each of eight phases (clear period, address check, one group a pair or back to back) | 10 squashes in 800 pairs in each mode, one training squash a phase and one after each periodic clear | `make test TEST=pred_repeat MODE=rvwmo SEED=181` |
+| Two-hart resets in mid-traffic that cut an LR, SC, AMO or IO load at the head, scoreboard told by the line-write and replay read ports | 11 of 18 hart resets in the four regression runs, 10 of them after the op's first request | `make test` (`top.mp_reset*`) |
 | Lint (Verilator -Wall, slang) at full size and four-entry queues | clean | `make lint` |
 | Elaboration check (latches, loops, undriven or multiply driven nets) | clean | `make elab` |
-| Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles) | proved by k-induction (k = 2, 2, 6, 3, 3) in 93, 297, 5, 100 and 17 s | `make formal` |
+| Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles), unresolved flag and bound of the SQ search, split-load merge in the load pipe; search pick among groups at 16 entries | proved by k-induction (k = 2, 2, 6, 3, 3, 3, 5, 2) in 126, 396, 9, 131, 26, 122, 3 and 70 s, and the load pipe cover job reaches its 12 cases, in one `make -j4 formal` of the CI run | `make formal` |
 | Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
 | RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,165 of 2,166), branches 99.6% (733 of 736), five exclusions, 131 runs | `make coverage` |
 | Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | passed in 46.5 minutes on a clean clone with an empty HOME, on a machine shared with a second coverage run | `.ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
-| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,209 cells (84,119 registers, 2 macros), 65,899 um² | `make synth` |
-| Synthesis: worst setup slack, fan-out wires and layout estimate, two runs | +205.6 ps and +138.1 ps in both | `make synth` |
+| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,770 cells (84,330 registers, 2 macros), 66,099 um² | `make synth` |
+| Synthesis: worst setup slack, fan-out wires and layout estimate, two runs | +148.4 ps and +151.2 ps in both | `make synth` |
 | Layout at reduced sizes: cells after synthesis and after layout | 99,999 and 120,393 | `make pnr` |
 | Layout: worst setup slack WC / BC | +89.7 ps / +1,378.5 ps | `make pnr` |
 | Layout: worst hold slack WC / BC | +51.5 ps / +22.3 ps | `make pnr` |
