@@ -59,9 +59,9 @@ export TNS_END_PERCENT           = 100
 export SETUP_SLACK_MARGIN        = 0
 
 # At BC the outputs are padded up to the WC latency of the port clock, and
-# detailed routing took up to 20 ps of hold slack off these buffer chains at
+# detailed routing took up to 33 ps of hold slack off these buffer chains at
 # the reduced size. At full size it took up to 79 ps, more than this margin.
-export HOLD_SLACK_MARGIN         = 30
+export HOLD_SLACK_MARGIN         = 50
 
 # ----------------------------------------------------------------------------
 # Clock tree

@@ -31,6 +31,7 @@ structure is searched by a store address or a snoop address. The memory model
 - Store-to-load forwarding from the youngest older covering store, two-stage search.
 - In-order check with the value-based replay filters, one replay read per cycle and a 2-cycle squash.
 - Address check of the unresolved flag: a table of store sequence numbers by granule, searched by no store or snoop, removes replays of loads that bypassed an unrelated unresolved store.
+- Store-set dependence predictor (2,048-entry SSIT, 64-entry LFST) with eight recently trained entries kept in flops, so a load that shares an SSIT bank with its store in one allocation group is still held.
 - Committed store buffer of eight lines, coalescing in RVWMO, ordered in TSO.
 - FENCE, FENCE.TSO, LR/SC, AMOs and IO loads executed at the head.
 - APB registers for the mode, the filter, the predictor and event counters.
@@ -51,7 +52,7 @@ structure is searched by a store address or a snoop address. The memory model
 | `make mutants` | One-line RTL faults from the mutant table against the unit tests |
 | `make coverage` | Line and branch coverage of the RTL from the top-level tests |
 | `make synth` | Synthesis of the full-size design at 360 MHz |
-| `make pnr` | Layout of the whole block at reduced sizes, with sign-off checks (outside CI) |
+| `make pnr` | Layout of the whole block at reduced sizes, with sign-off checks (outside CI); `PNR_SIZE=full` lays out the full-size block from the same config and constraints |
 | `make progs` | Build the test programs and check their traces |
 | `make tool-versions` | Print the versions of the simulator and the synthesis, layout and equivalence tools |
 
@@ -76,8 +77,11 @@ each hart.
 Each figure below names the make target that measured it. The performance
 targets are the requirements' figures, and the replay rates are measured with
 the address check on (FILTER bit 2), which software sets after reset. The
-synthesis figures are of the full-size design. Layout runs at reduced sizes,
-because the full-size layout missed after two attempts (known issue KT-5).
+synthesis figures are of the full-size design. The release check of layout is
+the reduced-size run of `make pnr`, which passes every check. The full-size run
+(`make pnr PNR_SIZE=full`) routes cleanly and meets setup at both corners but
+misses hold at the fast corner on the outputs, after two attempts in this
+release (known issue KT-5).
 
 | Figure | Value | Target or make target |
 |---|---|---|
