@@ -153,3 +153,14 @@ corruption or hangs seen in any run.
        ``mp_reset.tso.203`` and ``mp_reset.rvwmo.204`` still passed, because
        the bytes written were overwritten unread. The line write's mask and
        data and the value read by the AMO are checked directly at the reset.
+   * - KW-30
+     - The layout constraints give the port clock the WC insertion delay of the
+       tree at both corners
+     - One set of constraints serves both corners, and a minimum and maximum
+       latency would act as early and late arrival on every port check. At BC
+       the outputs are therefore padded with hold buffers up to the WC latency
+       (14,677 hold buffers at the clock tree step of the reduced-size run),
+       and input hold is optimistic by the difference, so ``pnr/signoff.tcl``
+       times the port paths again with the port clock at the BC tree latency
+       (+41.4 ps). Constraints per corner would remove both.
+
