@@ -105,11 +105,13 @@ release (known issue KT-5).
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
 | Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,770 cells (84,330 registers, 2 macros), 66,099 um² | `make synth` |
 | Synthesis: worst setup slack, fan-out wires and layout estimate, two runs | +148.4 ps and +151.2 ps in both | `make synth` |
-| Layout at reduced sizes: cells after synthesis and after layout | 99,999 and 120,393 | `make pnr` |
-| Layout: worst setup slack WC / BC | +89.7 ps / +1,378.5 ps | `make pnr` |
-| Layout: worst hold slack WC / BC | +51.5 ps / +22.3 ps | `make pnr` |
+| Layout at reduced sizes (release check): cells after synthesis and after layout | 100,897 and 125,155 | `make pnr` |
+| Layout: worst setup slack WC / BC | +321.8 ps / +1,306.4 ps | `make pnr` |
+| Layout: worst hold slack WC / BC; port paths at BC with the port clock at the BC tree latency | +91.1 ps / +15.6 ps; +41.4 ps | `make pnr` |
+| Layout: hold buffers at the clock tree step and after global routing | 14,677 and 569 | `make pnr` |
 | Layout: unrouted nets, router and final DRC violations | 0, 0 | `make pnr` |
-| Layout: routed netlist against the RTL; synthesized netlist from X | equivalent; test passes with every control output known | `make pnr` |
+| Layout: routed netlist against the RTL; synthesized netlist from X | equivalent; test passes with every control output known (17,324 cycles) | `make pnr` |
+| Layout at full size (RTL of release 1.0, 30 ps hold margin): routing, setup WC / BC, hold WC / BC | every net routed, 0 DRC with both macros placed; +322.3 ps / +1,218.9 ps; +54.7 ps / −48.9 ps (missed, KT-5); equivalence gave no verdict; synthesized netlist from X passes | `make pnr PNR_SIZE=full` |
 
 ## Tools
 
