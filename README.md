@@ -99,8 +99,8 @@ release (known issue KT-5).
 | Elaboration check (latches, loops, undriven or multiply driven nets) | clean | `make elab` |
 | Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles), unresolved flag and bound of the SQ search, split-load merge in the load pipe; search pick among groups at 16 entries | proved by k-induction (k = 2, 2, 6, 3, 3, 3, 5, 2) in 126, 396, 9, 131, 26, 122, 3 and 70 s, and the load pipe cover job reaches its 12 cases, in one `make -j4 formal` of the CI run | `make formal` |
 | Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
-| RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,165 of 2,166), branches 99.6% (733 of 736), five exclusions, 131 runs | `make coverage` |
-| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | passed in 46.5 minutes on a clean clone with an empty HOME, on a machine shared with a second coverage run | `.ci/run` |
+| RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,287 of 2,287), branches 99.7% (780 of 782), five exclusions, 133 runs | `make coverage` |
+| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | passed in 63.6 minutes on a clean clone with an empty HOME, on a machine shared with a layout run | `.ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
 | Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,770 cells (84,330 registers, 2 macros), 66,099 um² | `make synth` |
