@@ -430,14 +430,49 @@ module nb_lsu_load_queue_entries #(
     // ========================================================================
     // Entry detail at the check pointer
     // ========================================================================
-    assign det_tag        = tag_reg[det_idx];
-    assign det_pa         = pa_reg[det_idx];
-    assign det_pa_hi      = pa_hi_reg[det_idx];
-    assign det_size       = size_reg[det_idx];
-    assign det_signed     = signed_reg[det_idx];
-    assign det_sq_pos     = sq_pos_reg[det_idx];
-    assign det_ssit       = ssit_reg[det_idx];
-    assign det_unres_ssit = unres_ssit_reg[det_idx];
+    // An AND-OR pick over the real entries, so an index past the last entry
+    // reads as zero. A memory read past the end would be unknown.
+    reg [     `NB_TAG_W-1:0] det_tag_r;
+    reg [      `NB_PA_W-1:0] det_pa_r;
+    reg [    `NB_LINE_W-1:0] det_pa_hi_r;
+    reg [    `NB_SIZE_W-1:0] det_size_r;
+    reg                      det_signed_r;
+    reg [      SQ_PTR_W-1:0] det_sq_pos_r;
+    reg [`NB_SSIT_IDX_W-1:0] det_ssit_r;
+    reg [`NB_SSIT_IDX_W-1:0] det_unres_ssit_r;
+
+    always @* begin : det_comb
+        integer i;
+        det_tag_r        = {`NB_TAG_W{1'b0}};
+        det_pa_r         = {`NB_PA_W{1'b0}};
+        det_pa_hi_r      = {`NB_LINE_W{1'b0}};
+        det_size_r       = {`NB_SIZE_W{1'b0}};
+        det_signed_r     = 1'b0;
+        det_sq_pos_r     = {SQ_PTR_W{1'b0}};
+        det_ssit_r       = {`NB_SSIT_IDX_W{1'b0}};
+        det_unres_ssit_r = {`NB_SSIT_IDX_W{1'b0}};
+        for (i = 0; i < LQ_DEPTH; i = i + 1) begin
+            if (det_idx == i[LQ_IDX_W-1:0]) begin
+                det_tag_r        = det_tag_r | tag_reg[i];
+                det_pa_r         = det_pa_r | pa_reg[i];
+                det_pa_hi_r      = det_pa_hi_r | pa_hi_reg[i];
+                det_size_r       = det_size_r | size_reg[i];
+                det_signed_r     = det_signed_r | signed_reg[i];
+                det_sq_pos_r     = det_sq_pos_r | sq_pos_reg[i];
+                det_ssit_r       = det_ssit_r | ssit_reg[i];
+                det_unres_ssit_r = det_unres_ssit_r | unres_ssit_reg[i];
+            end
+        end
+    end
+
+    assign det_tag        = det_tag_r;
+    assign det_pa         = det_pa_r;
+    assign det_pa_hi      = det_pa_hi_r;
+    assign det_size       = det_size_r;
+    assign det_signed     = det_signed_r;
+    assign det_sq_pos     = det_sq_pos_r;
+    assign det_ssit       = det_ssit_r;
+    assign det_unres_ssit = det_unres_ssit_r;
 
     // ========================================================================
     // Parked-cause counters

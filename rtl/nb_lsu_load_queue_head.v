@@ -55,6 +55,7 @@ module nb_lsu_load_queue_head #(
     // Constants
     // ========================================================================
     localparam [LQ_IDX_W:0] LQ_SIZE = LQ_DEPTH[LQ_IDX_W:0];
+    localparam LQ_PADDED = 1 << LQ_IDX_W;
 
     // ========================================================================
     // Pointer arithmetic
@@ -82,6 +83,63 @@ module nb_lsu_load_queue_head #(
     end
 
     // ========================================================================
+    // Entry state padded to every index value
+    // ========================================================================
+    // Indices past the last entry read as zero. With a depth that is not a
+    // power of two, a select past the end of the entry vectors would be
+    // unknown in simulation and free in synthesis.
+    wire [           LQ_PADDED-1:0] padded_valid;
+    wire [           LQ_PADDED-1:0] padded_parked;
+    wire [           LQ_PADDED-1:0] padded_done;
+    wire [LQ_PADDED*`NB_WAKE_W-1:0] padded_cause;
+    wire [ LQ_PADDED*`NB_TAG_W-1:0] padded_tag;
+    wire [  LQ_PADDED*`NB_OP_W-1:0] padded_op;
+    wire [LQ_PADDED*`NB_FUNC_W-1:0] padded_func;
+    wire [LQ_PADDED*`NB_SIZE_W-1:0] padded_size;
+    wire [           LQ_PADDED-1:0] padded_signed;
+    wire [           LQ_PADDED-1:0] padded_aq;
+    wire [           LQ_PADDED-1:0] padded_rl;
+    wire [  LQ_PADDED*`NB_PA_W-1:0] padded_pa;
+    wire [           LQ_PADDED-1:0] padded_io;
+    wire [           LQ_PADDED-1:0] padded_fault;
+
+    assign padded_valid[LQ_DEPTH-1:0]            = entry_valid;
+    assign padded_parked[LQ_DEPTH-1:0]           = entry_parked;
+    assign padded_done[LQ_DEPTH-1:0]             = entry_done;
+    assign padded_cause[LQ_DEPTH*`NB_WAKE_W-1:0] = entry_cause;
+    assign padded_tag[LQ_DEPTH*`NB_TAG_W-1:0]    = entry_tag;
+    assign padded_op[LQ_DEPTH*`NB_OP_W-1:0]      = entry_op;
+    assign padded_func[LQ_DEPTH*`NB_FUNC_W-1:0]  = entry_func;
+    assign padded_size[LQ_DEPTH*`NB_SIZE_W-1:0]  = entry_size;
+    assign padded_signed[LQ_DEPTH-1:0]           = entry_signed;
+    assign padded_aq[LQ_DEPTH-1:0]               = entry_aq;
+    assign padded_rl[LQ_DEPTH-1:0]               = entry_rl;
+    assign padded_pa[LQ_DEPTH*`NB_PA_W-1:0]      = entry_pa;
+    assign padded_io[LQ_DEPTH-1:0]               = entry_io;
+    assign padded_fault[LQ_DEPTH-1:0]            = entry_fault;
+
+    generate
+        if (LQ_PADDED > LQ_DEPTH) begin : g_pad
+            localparam PAD = LQ_PADDED - LQ_DEPTH;
+
+            assign padded_valid[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_parked[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_done[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_cause[LQ_DEPTH*`NB_WAKE_W+:PAD*`NB_WAKE_W] = {(PAD * `NB_WAKE_W) {1'b0}};
+            assign padded_tag[LQ_DEPTH*`NB_TAG_W+:PAD*`NB_TAG_W] = {(PAD * `NB_TAG_W) {1'b0}};
+            assign padded_op[LQ_DEPTH*`NB_OP_W+:PAD*`NB_OP_W] = {(PAD * `NB_OP_W) {1'b0}};
+            assign padded_func[LQ_DEPTH*`NB_FUNC_W+:PAD*`NB_FUNC_W] = {(PAD * `NB_FUNC_W) {1'b0}};
+            assign padded_size[LQ_DEPTH*`NB_SIZE_W+:PAD*`NB_SIZE_W] = {(PAD * `NB_SIZE_W) {1'b0}};
+            assign padded_signed[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_aq[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_rl[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_pa[LQ_DEPTH*`NB_PA_W+:PAD*`NB_PA_W] = {(PAD * `NB_PA_W) {1'b0}};
+            assign padded_io[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_fault[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+        end
+    endgenerate
+
+    // ========================================================================
     // Head entries, commit-ready count and commit counter
     // ========================================================================
     reg  [4*`NB_TAG_W-1:0] head_tags_r;
@@ -94,8 +152,8 @@ module nb_lsu_load_queue_head #(
     always @* begin : head_comb
         integer k;
         for (k = 0; k < 4; k = k + 1) begin
-            head_tags_r[k*`NB_TAG_W+:`NB_TAG_W] = entry_tag[head_idx[k]*`NB_TAG_W+:`NB_TAG_W];
-            head_valid_r[k]                     = entry_valid[head_idx[k]];
+            head_tags_r[k*`NB_TAG_W+:`NB_TAG_W] = padded_tag[head_idx[k]*`NB_TAG_W+:`NB_TAG_W];
+            head_valid_r[k]                     = padded_valid[head_idx[k]];
         end
     end
 
@@ -107,7 +165,7 @@ module nb_lsu_load_queue_head #(
         commit_count[2:0] = commit_n;
         ld_commit_r       = 3'd0;
         for (k = 0; k < 4; k = k + 1) begin
-            if ((k < commit_n) && (entry_op[head_idx[k]*`NB_OP_W+:`NB_OP_W] == `NB_OP_LOAD)) begin
+            if ((k < commit_n) && (padded_op[head_idx[k]*`NB_OP_W+:`NB_OP_W] == `NB_OP_LOAD)) begin
                 ld_commit_r = ld_commit_r + 3'd1;
             end
         end
@@ -128,25 +186,25 @@ module nb_lsu_load_queue_head #(
     // Head op
     // ========================================================================
     wire [LQ_IDX_W-1:0] hd_at = head_idx[0];
-    wire [`NB_OP_W-1:0] hd_op_w = entry_op[hd_at*`NB_OP_W+:`NB_OP_W];
+    wire [`NB_OP_W-1:0] hd_op_w = padded_op[hd_at*`NB_OP_W+:`NB_OP_W];
     wire                       hd_no_issue = (hd_op_w == `NB_OP_SC) || (hd_op_w == `NB_OP_AMO) ||
                                              (hd_op_w == `NB_OP_FENCE) ||
                                              (hd_op_w == `NB_OP_FENCE_TSO);
 
-    assign hd_valid = entry_valid[hd_at];
-    assign hd_tag = entry_tag[hd_at*`NB_TAG_W+:`NB_TAG_W];
+    assign hd_valid = padded_valid[hd_at];
+    assign hd_tag = padded_tag[hd_at*`NB_TAG_W+:`NB_TAG_W];
     assign hd_op = hd_op_w;
-    assign hd_func = entry_func[hd_at*`NB_FUNC_W+:`NB_FUNC_W];
-    assign hd_size = entry_size[hd_at*`NB_SIZE_W+:`NB_SIZE_W];
-    assign hd_signed = entry_signed[hd_at];
-    assign hd_aq = entry_aq[hd_at];
-    assign hd_rl = entry_rl[hd_at];
-    assign hd_pa = entry_pa[hd_at*`NB_PA_W+:`NB_PA_W];
-    assign hd_io = entry_io[hd_at];
-    assign hd_fault = entry_fault[hd_at];
-    assign hd_wait   = entry_valid[hd_at] &&
-                       ((hd_no_issue && !entry_done[hd_at]) ||
-                        (entry_parked[hd_at] &&
-                         (entry_cause[hd_at*`NB_WAKE_W+:`NB_WAKE_W] == `NB_WAKE_HEAD)));
+    assign hd_func = padded_func[hd_at*`NB_FUNC_W+:`NB_FUNC_W];
+    assign hd_size = padded_size[hd_at*`NB_SIZE_W+:`NB_SIZE_W];
+    assign hd_signed = padded_signed[hd_at];
+    assign hd_aq = padded_aq[hd_at];
+    assign hd_rl = padded_rl[hd_at];
+    assign hd_pa = padded_pa[hd_at*`NB_PA_W+:`NB_PA_W];
+    assign hd_io = padded_io[hd_at];
+    assign hd_fault = padded_fault[hd_at];
+    assign hd_wait   = padded_valid[hd_at] &&
+                       ((hd_no_issue && !padded_done[hd_at]) ||
+                        (padded_parked[hd_at] &&
+                         (padded_cause[hd_at*`NB_WAKE_W+:`NB_WAKE_W] == `NB_WAKE_HEAD)));
 
 endmodule

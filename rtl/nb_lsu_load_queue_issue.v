@@ -103,6 +103,7 @@ module nb_lsu_load_queue_issue #(
     // ========================================================================
     localparam MSHR_CMP_W = (SQ_PTR_W < `NB_MSHR_W) ? SQ_PTR_W : `NB_MSHR_W;
     localparam [3:0] RETRY_LAST = 4'd15;
+    localparam LQ_PADDED = 1 << LQ_IDX_W;
 
     wire [`NB_TAG_W-1:0] flush_age = flush_tag - head_tag;
 
@@ -392,6 +393,39 @@ module nb_lsu_load_queue_issue #(
     assign rei_hit    = rei_hit_r;
 
     // ========================================================================
+    // Entry fields padded to every index value
+    // ========================================================================
+    // Indices past the last entry read as zero. With a depth that is not a
+    // power of two, a select past the end of the entry vectors would be
+    // unknown in simulation and free in synthesis.
+    wire [LQ_PADDED*`NB_SIZE_W-1:0] padded_size;
+    wire [           LQ_PADDED-1:0] padded_signed;
+    wire [  LQ_PADDED*`NB_OP_W-1:0] padded_op;
+    wire [  LQ_PADDED*SQ_PTR_W-1:0] padded_sq_pos;
+    wire [           LQ_PADDED-1:0] padded_pred_valid;
+    wire [  LQ_PADDED*SQ_PTR_W-1:0] padded_pred_sq;
+
+    assign padded_size[LQ_DEPTH*`NB_SIZE_W-1:0]  = entry_size;
+    assign padded_signed[LQ_DEPTH-1:0]           = entry_signed;
+    assign padded_op[LQ_DEPTH*`NB_OP_W-1:0]      = entry_op;
+    assign padded_sq_pos[LQ_DEPTH*SQ_PTR_W-1:0]  = entry_sq_pos;
+    assign padded_pred_valid[LQ_DEPTH-1:0]       = entry_pred_valid;
+    assign padded_pred_sq[LQ_DEPTH*SQ_PTR_W-1:0] = entry_pred_sq;
+
+    generate
+        if (LQ_PADDED > LQ_DEPTH) begin : g_pad
+            localparam PAD = LQ_PADDED - LQ_DEPTH;
+
+            assign padded_size[LQ_DEPTH*`NB_SIZE_W+:PAD*`NB_SIZE_W] = {(PAD * `NB_SIZE_W) {1'b0}};
+            assign padded_signed[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_op[LQ_DEPTH*`NB_OP_W+:PAD*`NB_OP_W] = {(PAD * `NB_OP_W) {1'b0}};
+            assign padded_sq_pos[LQ_DEPTH*SQ_PTR_W+:PAD*SQ_PTR_W] = {(PAD * SQ_PTR_W) {1'b0}};
+            assign padded_pred_valid[LQ_DEPTH+:PAD] = {PAD{1'b0}};
+            assign padded_pred_sq[LQ_DEPTH*SQ_PTR_W+:PAD*SQ_PTR_W] = {(PAD * SQ_PTR_W) {1'b0}};
+        end
+    endgenerate
+
+    // ========================================================================
     // L0 entry read
     // ========================================================================
     reg [2*`NB_SIZE_W-1:0] l0_size_r;
@@ -408,12 +442,12 @@ module nb_lsu_load_queue_issue #(
         reg     [LQ_IDX_W-1:0] l0_at;
         for (p = 0; p < 2; p = p + 1) begin
             l0_at                               = l0_idx[p*LQ_IDX_W+:LQ_IDX_W];
-            l0_size_r[p*`NB_SIZE_W+:`NB_SIZE_W] = entry_size[l0_at*`NB_SIZE_W+:`NB_SIZE_W];
-            l0_signed_r[p]                      = entry_signed[l0_at];
-            l0_op_r[p*`NB_OP_W+:`NB_OP_W]       = entry_op[l0_at*`NB_OP_W+:`NB_OP_W];
-            l0_sq_pos_r[p*SQ_PTR_W+:SQ_PTR_W]   = entry_sq_pos[l0_at*SQ_PTR_W+:SQ_PTR_W];
-            l0_pred_valid_r[p]                  = entry_pred_valid[l0_at];
-            l0_pred_sq_r[p*SQ_PTR_W+:SQ_PTR_W]  = entry_pred_sq[l0_at*SQ_PTR_W+:SQ_PTR_W];
+            l0_size_r[p*`NB_SIZE_W+:`NB_SIZE_W] = padded_size[l0_at*`NB_SIZE_W+:`NB_SIZE_W];
+            l0_signed_r[p]                      = padded_signed[l0_at];
+            l0_op_r[p*`NB_OP_W+:`NB_OP_W]       = padded_op[l0_at*`NB_OP_W+:`NB_OP_W];
+            l0_sq_pos_r[p*SQ_PTR_W+:SQ_PTR_W]   = padded_sq_pos[l0_at*SQ_PTR_W+:SQ_PTR_W];
+            l0_pred_valid_r[p]                  = padded_pred_valid[l0_at];
+            l0_pred_sq_r[p*SQ_PTR_W+:SQ_PTR_W]  = padded_pred_sq[l0_at*SQ_PTR_W+:SQ_PTR_W];
             for (k = 0; k < 4; k = k + 1) begin
                 if (pred_valid[k] && (pred_lq_idx[k*LQ_IDX_W+:LQ_IDX_W] == l0_at)) begin
                     l0_pred_valid_r[p]                 = 1'b1;

@@ -33,6 +33,7 @@ module nb_lsu_load_queue_order #(
     // Constants
     // ========================================================================
     localparam [LQ_IDX_W:0] LQ_SIZE = LQ_DEPTH[LQ_IDX_W:0];
+    localparam LQ_PADDED = 1 << LQ_IDX_W;
 
     // ========================================================================
     // Pointer arithmetic
@@ -91,6 +92,22 @@ module nb_lsu_load_queue_order #(
     end
 
     // ========================================================================
+    // Done flags padded to every index value
+    // ========================================================================
+    // Indices past the last entry read as not done. With a depth that is not
+    // a power of two, a select past the end would be unknown in simulation
+    // and free in synthesis.
+    wire [LQ_PADDED-1:0] padded_done;
+
+    assign padded_done[LQ_DEPTH-1:0] = entry_done;
+
+    generate
+        if (LQ_PADDED > LQ_DEPTH) begin : g_pad
+            assign padded_done[LQ_PADDED-1:LQ_DEPTH] = {(LQ_PADDED - LQ_DEPTH) {1'b0}};
+        end
+    endgenerate
+
+    // ========================================================================
     // Ordering pointer
     // ========================================================================
     reg  [LQ_PTR_W-1:0] ord_ptr_reg;
@@ -111,7 +128,7 @@ module nb_lsu_load_queue_order #(
         integer p;
         for (k = 0; k < 4; k = k + 1) begin
             ord_idx[k] = lq_idx_at(ord_ptr_reg[LQ_IDX_W-1:0], k[LQ_IDX_W:0]);
-            ord_old[k] = entry_done[ord_idx[k]];
+            ord_old[k] = padded_done[ord_idx[k]];
             ord_exec_pipe[0][k] = wr_exec[0] && (wr_at[0] == ord_idx[k]);
             ord_exec_pipe[1][k] = wr_exec[1] && (wr_at[1] == ord_idx[k]);
             ord_exec[k]         = (k < ord_room) &&

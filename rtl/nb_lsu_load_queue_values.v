@@ -90,11 +90,25 @@ module nb_lsu_load_queue_values #(
         end
     endgenerate
 
+    localparam LQ_PADDED = 1 << LQ_IDX_W;
+
+    // An index past the last entry reads bank 0. With a depth that is not a
+    // power of two, a select past the end would be unknown in simulation.
+    wire [LQ_PADDED-1:0] padded_bank;
+
+    assign padded_bank[LQ_DEPTH-1:0] = bank_reg;
+
+    generate
+        if (LQ_PADDED > LQ_DEPTH) begin : g_pad
+            assign padded_bank[LQ_PADDED-1:LQ_DEPTH] = {(LQ_PADDED - LQ_DEPTH) {1'b0}};
+        end
+    endgenerate
+
     always @(posedge clk) begin
         if (rst) begin
             val_bank_reg <= 1'b0;
         end else if (val_rd_en) begin
-            val_bank_reg <= bank_reg[val_rd_idx];
+            val_bank_reg <= padded_bank[val_rd_idx];
         end
     end
 
