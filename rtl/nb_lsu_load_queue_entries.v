@@ -113,6 +113,7 @@ module nb_lsu_load_queue_entries #(
     // Constants
     // ========================================================================
     localparam [LQ_IDX_W:0] LQ_SIZE = LQ_DEPTH[LQ_IDX_W:0];
+    localparam LQ_PADDED = 1 << LQ_IDX_W;
 
     // Execution state of an entry
     localparam [1:0] EXE_PEND = 2'd0;  // not issued, or in a pipe
@@ -430,49 +431,51 @@ module nb_lsu_load_queue_entries #(
     // ========================================================================
     // Entry detail at the check pointer
     // ========================================================================
-    // An AND-OR pick over the real entries, so an index past the last entry
-    // reads as zero. A memory read past the end would be unknown.
-    reg [     `NB_TAG_W-1:0] det_tag_r;
-    reg [      `NB_PA_W-1:0] det_pa_r;
-    reg [    `NB_LINE_W-1:0] det_pa_hi_r;
-    reg [    `NB_SIZE_W-1:0] det_size_r;
-    reg                      det_signed_r;
-    reg [      SQ_PTR_W-1:0] det_sq_pos_r;
-    reg [`NB_SSIT_IDX_W-1:0] det_ssit_r;
-    reg [`NB_SSIT_IDX_W-1:0] det_unres_ssit_r;
+    // Indices past the last entry read as zero. With a depth that is not a
+    // power of two, a read past the end of the arrays would be unknown in
+    // simulation and free in synthesis.
+    wire [     LQ_PADDED*`NB_TAG_W-1:0] padded_tag;
+    wire [      LQ_PADDED*`NB_PA_W-1:0] padded_pa;
+    wire [    LQ_PADDED*`NB_LINE_W-1:0] padded_pa_hi;
+    wire [    LQ_PADDED*`NB_SIZE_W-1:0] padded_size;
+    wire [               LQ_PADDED-1:0] padded_signed;
+    wire [      LQ_PADDED*SQ_PTR_W-1:0] padded_sq_pos;
+    wire [LQ_PADDED*`NB_SSIT_IDX_W-1:0] padded_ssit;
+    wire [LQ_PADDED*`NB_SSIT_IDX_W-1:0] padded_unres_ssit;
 
-    always @* begin : det_comb
-        integer i;
-        det_tag_r        = {`NB_TAG_W{1'b0}};
-        det_pa_r         = {`NB_PA_W{1'b0}};
-        det_pa_hi_r      = {`NB_LINE_W{1'b0}};
-        det_size_r       = {`NB_SIZE_W{1'b0}};
-        det_signed_r     = 1'b0;
-        det_sq_pos_r     = {SQ_PTR_W{1'b0}};
-        det_ssit_r       = {`NB_SSIT_IDX_W{1'b0}};
-        det_unres_ssit_r = {`NB_SSIT_IDX_W{1'b0}};
-        for (i = 0; i < LQ_DEPTH; i = i + 1) begin
-            if (det_idx == i[LQ_IDX_W-1:0]) begin
-                det_tag_r        = det_tag_r | tag_reg[i];
-                det_pa_r         = det_pa_r | pa_reg[i];
-                det_pa_hi_r      = det_pa_hi_r | pa_hi_reg[i];
-                det_size_r       = det_size_r | size_reg[i];
-                det_signed_r     = det_signed_r | signed_reg[i];
-                det_sq_pos_r     = det_sq_pos_r | sq_pos_reg[i];
-                det_ssit_r       = det_ssit_r | ssit_reg[i];
-                det_unres_ssit_r = det_unres_ssit_r | unres_ssit_reg[i];
+    genvar s;
+    generate
+        for (s = 0; s < LQ_PADDED; s = s + 1) begin : g_padded
+            if (s < LQ_DEPTH) begin : g_entry
+                assign padded_tag[s*`NB_TAG_W+:`NB_TAG_W] = tag_reg[s];
+                assign padded_pa[s*`NB_PA_W+:`NB_PA_W] = pa_reg[s];
+                assign padded_pa_hi[s*`NB_LINE_W+:`NB_LINE_W] = pa_hi_reg[s];
+                assign padded_size[s*`NB_SIZE_W+:`NB_SIZE_W] = size_reg[s];
+                assign padded_signed[s] = signed_reg[s];
+                assign padded_sq_pos[s*SQ_PTR_W+:SQ_PTR_W] = sq_pos_reg[s];
+                assign padded_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = ssit_reg[s];
+                assign padded_unres_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = unres_ssit_reg[s];
+            end else begin : g_pad
+                assign padded_tag[s*`NB_TAG_W+:`NB_TAG_W] = {`NB_TAG_W{1'b0}};
+                assign padded_pa[s*`NB_PA_W+:`NB_PA_W] = {`NB_PA_W{1'b0}};
+                assign padded_pa_hi[s*`NB_LINE_W+:`NB_LINE_W] = {`NB_LINE_W{1'b0}};
+                assign padded_size[s*`NB_SIZE_W+:`NB_SIZE_W] = {`NB_SIZE_W{1'b0}};
+                assign padded_signed[s] = 1'b0;
+                assign padded_sq_pos[s*SQ_PTR_W+:SQ_PTR_W] = {SQ_PTR_W{1'b0}};
+                assign padded_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = {`NB_SSIT_IDX_W{1'b0}};
+                assign padded_unres_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = {`NB_SSIT_IDX_W{1'b0}};
             end
         end
-    end
+    endgenerate
 
-    assign det_tag        = det_tag_r;
-    assign det_pa         = det_pa_r;
-    assign det_pa_hi      = det_pa_hi_r;
-    assign det_size       = det_size_r;
-    assign det_signed     = det_signed_r;
-    assign det_sq_pos     = det_sq_pos_r;
-    assign det_ssit       = det_ssit_r;
-    assign det_unres_ssit = det_unres_ssit_r;
+    assign det_tag        = padded_tag[det_idx*`NB_TAG_W+:`NB_TAG_W];
+    assign det_pa         = padded_pa[det_idx*`NB_PA_W+:`NB_PA_W];
+    assign det_pa_hi      = padded_pa_hi[det_idx*`NB_LINE_W+:`NB_LINE_W];
+    assign det_size       = padded_size[det_idx*`NB_SIZE_W+:`NB_SIZE_W];
+    assign det_signed     = padded_signed[det_idx];
+    assign det_sq_pos     = padded_sq_pos[det_idx*SQ_PTR_W+:SQ_PTR_W];
+    assign det_ssit       = padded_ssit[det_idx*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W];
+    assign det_unres_ssit = padded_unres_ssit[det_idx*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W];
 
     // ========================================================================
     // Parked-cause counters
