@@ -113,6 +113,7 @@ module nb_lsu_load_queue_entries #(
     // Constants
     // ========================================================================
     localparam [LQ_IDX_W:0] LQ_SIZE = LQ_DEPTH[LQ_IDX_W:0];
+    localparam LQ_PADDED = 1 << LQ_IDX_W;
 
     // Execution state of an entry
     localparam [1:0] EXE_PEND = 2'd0;  // not issued, or in a pipe
@@ -430,14 +431,51 @@ module nb_lsu_load_queue_entries #(
     // ========================================================================
     // Entry detail at the check pointer
     // ========================================================================
-    assign det_tag        = tag_reg[det_idx];
-    assign det_pa         = pa_reg[det_idx];
-    assign det_pa_hi      = pa_hi_reg[det_idx];
-    assign det_size       = size_reg[det_idx];
-    assign det_signed     = signed_reg[det_idx];
-    assign det_sq_pos     = sq_pos_reg[det_idx];
-    assign det_ssit       = ssit_reg[det_idx];
-    assign det_unres_ssit = unres_ssit_reg[det_idx];
+    // Indices past the last entry read as zero. With a depth that is not a
+    // power of two, a read past the end of the arrays would be unknown in
+    // simulation and free in synthesis.
+    wire [     LQ_PADDED*`NB_TAG_W-1:0] padded_tag;
+    wire [      LQ_PADDED*`NB_PA_W-1:0] padded_pa;
+    wire [    LQ_PADDED*`NB_LINE_W-1:0] padded_pa_hi;
+    wire [    LQ_PADDED*`NB_SIZE_W-1:0] padded_size;
+    wire [               LQ_PADDED-1:0] padded_signed;
+    wire [      LQ_PADDED*SQ_PTR_W-1:0] padded_sq_pos;
+    wire [LQ_PADDED*`NB_SSIT_IDX_W-1:0] padded_ssit;
+    wire [LQ_PADDED*`NB_SSIT_IDX_W-1:0] padded_unres_ssit;
+
+    genvar s;
+    generate
+        for (s = 0; s < LQ_PADDED; s = s + 1) begin : g_padded
+            if (s < LQ_DEPTH) begin : g_entry
+                assign padded_tag[s*`NB_TAG_W+:`NB_TAG_W] = tag_reg[s];
+                assign padded_pa[s*`NB_PA_W+:`NB_PA_W] = pa_reg[s];
+                assign padded_pa_hi[s*`NB_LINE_W+:`NB_LINE_W] = pa_hi_reg[s];
+                assign padded_size[s*`NB_SIZE_W+:`NB_SIZE_W] = size_reg[s];
+                assign padded_signed[s] = signed_reg[s];
+                assign padded_sq_pos[s*SQ_PTR_W+:SQ_PTR_W] = sq_pos_reg[s];
+                assign padded_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = ssit_reg[s];
+                assign padded_unres_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = unres_ssit_reg[s];
+            end else begin : g_pad
+                assign padded_tag[s*`NB_TAG_W+:`NB_TAG_W] = {`NB_TAG_W{1'b0}};
+                assign padded_pa[s*`NB_PA_W+:`NB_PA_W] = {`NB_PA_W{1'b0}};
+                assign padded_pa_hi[s*`NB_LINE_W+:`NB_LINE_W] = {`NB_LINE_W{1'b0}};
+                assign padded_size[s*`NB_SIZE_W+:`NB_SIZE_W] = {`NB_SIZE_W{1'b0}};
+                assign padded_signed[s] = 1'b0;
+                assign padded_sq_pos[s*SQ_PTR_W+:SQ_PTR_W] = {SQ_PTR_W{1'b0}};
+                assign padded_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = {`NB_SSIT_IDX_W{1'b0}};
+                assign padded_unres_ssit[s*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W] = {`NB_SSIT_IDX_W{1'b0}};
+            end
+        end
+    endgenerate
+
+    assign det_tag        = padded_tag[det_idx*`NB_TAG_W+:`NB_TAG_W];
+    assign det_pa         = padded_pa[det_idx*`NB_PA_W+:`NB_PA_W];
+    assign det_pa_hi      = padded_pa_hi[det_idx*`NB_LINE_W+:`NB_LINE_W];
+    assign det_size       = padded_size[det_idx*`NB_SIZE_W+:`NB_SIZE_W];
+    assign det_signed     = padded_signed[det_idx];
+    assign det_sq_pos     = padded_sq_pos[det_idx*SQ_PTR_W+:SQ_PTR_W];
+    assign det_ssit       = padded_ssit[det_idx*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W];
+    assign det_unres_ssit = padded_unres_ssit[det_idx*`NB_SSIT_IDX_W+:`NB_SSIT_IDX_W];
 
     // ========================================================================
     // Parked-cause counters
