@@ -2,7 +2,7 @@
 # atomic_counter.S : counters under LR/SC and AMOs
 # ============================================================================
 
-        .equ    ROUNDS,      40
+        .equ    ROUNDS,      200
         .equ    STEP,        3
         .equ    SYS_EXIT,    93
 

@@ -10,11 +10,15 @@
 # draw SKEW     range  -7 7
 # draw LEN      range  64 512
 
-        .equ    SYS_EXIT,  93
-        .equ    SRC_BASE,  0x2400
-        .equ    BUF_SIZE,  0x5000
-        .equ    GUARD,     8
-        .equ    DIST,      PAGED * (FAR) + (1 - PAGED) * (NEAR)
+        .equ    SYS_EXIT,    93
+        .equ    SRC_BASE,    0x2400
+        .equ    BUF_SIZE,    0x5000
+        .equ    GUARD,       8
+        .equ    DIST,        PAGED * (FAR) + (1 - PAGED) * (NEAR)
+
+# A round has at least ROUND_LOADS loads, and the rounds add up to 10,000 or more.
+        .equ    ROUND_LOADS, 25 * LEN / 8 + 4 * GUARD
+        .equ    ROUNDS,      (10000 + ROUND_LOADS - 1) / ROUND_LOADS
 
 # ----------------------------------------------------------------------------
 # Test sequence
@@ -27,7 +31,9 @@ _start:
         li      s2, SRC_BASE + SRC_OFF + DIST + SKEW
         li      s3, LEN
         li      s4, 0x9e3779b97f4a7c15
+        li      s8, ROUNDS
 
+round:
         # Doubleword move
         jal     ra, fill_both
         add     a0, s0, s2
@@ -45,6 +51,13 @@ _start:
         jal     ra, byte_move
         li      s5, 3
         jal     ra, check_copy
+
+        # The key changes every round, so that a byte left over from an earlier
+        # round cannot pass the check.
+        li      t0, 0x6a09e667f3bcc908
+        add     s4, s4, t0
+        addi    s8, s8, -1
+        bnez    s8, round
 
         li      a0, 0
 exit:

@@ -4,7 +4,7 @@
 
         .equ    NODES,       48
         .equ    NODE_SIZE,   21
-        .equ    PASSES,      3
+        .equ    PASSES,      21
         .equ    SYS_EXIT,    93
 
         # Node fields

@@ -3,6 +3,7 @@
 # ============================================================================
 
         .equ    AREA_SIZE, 320
+        .equ    PASSES,    5
         .equ    SYS_EXIT,  93
 
 # ----------------------------------------------------------------------------
@@ -11,12 +12,16 @@
         .section .text.start, "ax"
         .globl  _start
 _start:
+        li      s5, 1
+        li      s6, PASSES
+
+# Each pass starts from the area that the last one left
+next_pass:
         la      s0, cases
         la      s1, cases_end
-        li      s5, 1
 
 next_case:
-        bgeu    s0, s1, pass
+        bgeu    s0, s1, pass_done
         lhu     s2, 0(s0)
         lhu     s3, 2(s0)
         lhu     s4, 4(s0)
@@ -52,7 +57,10 @@ compare:
         addi    s5, s5, 1
         j       next_case
 
-pass:
+pass_done:
+        addi    s6, s6, -1
+        bnez    s6, next_pass
+
         li      a0, 0
         j       exit
 fail:

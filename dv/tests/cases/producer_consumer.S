@@ -4,7 +4,7 @@
 
         .equ    SLOTS,       8
         .equ    SLOT_SIZE,   12
-        .equ    ROUNDS,      40
+        .equ    ROUNDS,      504
         .equ    SYS_EXIT,    93
 
         # Slot fields

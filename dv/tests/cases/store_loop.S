@@ -3,7 +3,8 @@
 # ============================================================================
 
         .equ    BUFFER_SIZE, 512
-        .equ    STORES,      600
+        .equ    ROUNDS,      79
+        .equ    STORES,      48
         .equ    SPAN,        504
         .equ    SYS_EXIT,    93
 
@@ -11,18 +12,22 @@
 # Scattered stores, sizes 1 to 8
 # ----------------------------------------------------------------------------
 # Each store goes to the buffer at its own size and to the reference buffer
-# as single bytes, so the two must agree at the end.
+# as single bytes, so the two must agree after every round.
         .section .text.start, "ax"
         .globl  _start
 _start:
         la      s0, buffer
         la      s1, reference
         li      s2, 0
-        li      s3, STORES
+        li      s3, 0
         li      s4, SPAN
         la      t0, golden
         ld      s5, 0(t0)
         li      s7, 1
+        li      s8, ROUNDS
+
+round:
+        addi    s3, s3, STORES
 
 scatter:
         mul     s7, s7, s5
@@ -80,6 +85,9 @@ compare:
         addi    t4, t4, 8
         addi    t5, t5, -1
         bnez    t5, compare
+
+        addi    s8, s8, -1
+        bnez    s8, round
 
 # ----------------------------------------------------------------------------
 # Loads over several older stores
