@@ -548,6 +548,8 @@ def main():
                         help="seed of the values that a program draws")
     parser.add_argument("--gcc", default="riscv64-unknown-elf-gcc")
     parser.add_argument("--qemu", default="qemu-riscv64")
+    parser.add_argument("--keep-log", action="store_true",
+                        help="keep the simulator log of a program whose trace was written")
     args = parser.parse_args()
 
     try:
@@ -572,6 +574,11 @@ def main():
             if args.check:
                 check(trace)
                 status += ", replay check passed"
+
+            # The log of a long program runs to hundreds of megabytes, so only a
+            # failed run or --keep-log leaves it on disk.
+            if not args.keep_log:
+                log.unlink()
             print(f"{source.stem}: {trace} ({status})")
     except TraceError as error:
         print(f"trace.py: error: {error}", file=sys.stderr)
