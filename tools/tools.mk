@@ -18,6 +18,13 @@ SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 # Define a macro for the simulation
 SIM_DEFINE = -D$(1)
 
+# Folder of compiled work kept between runs of one model. poppy keys it by the
+# build options and checks the sources, so runs of other seeds and plusargs
+# reuse it and an edited source is compiled again.
+# poppy batch also shares one compile, but a batch of three random runs took as
+# much CPU time as three separate runs and far longer, so it is not used.
+SIM_CACHE = --cache $(1)
+
 # ----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
