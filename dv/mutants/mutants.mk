@@ -9,7 +9,12 @@ MUTANT_SEEDS   := 1 2 3
 MUTANT_TIMEOUT := 120
 MUTANT_EQUIV   := dv/mutants/equiv
 
-MUTANT_IDS     := $(shell awk -F'\t' 'NR > 1 {print $$1}' $(MUTANT_TABLE))
+# Rows whose tests run longest start first, the rest in table order
+MUTANT_FIRST   := store_queue load_queue store_buffer replay
+MUTANT_IDS     := $(shell awk -F'\t' -v first='$(MUTANT_FIRST)' \
+                    'BEGIN { n = split(first, unit, " "); for (i = 1; i <= n; i++) rank["unit." unit[i]] = i } \
+                     NR > 1 { print (($$8 in rank) ? rank[$$8] : n + 1), NR, $$1 }' $(MUTANT_TABLE) \
+                    | sort -n -k1,1 -k2,2 | cut -d' ' -f3)
 MUTANT_UNITS   := $(sort $(shell awk -F'\t' 'NR > 1 {sub(/^unit\./, "", $$8); print $$8}' $(MUTANT_TABLE)))
 MUTANT_RESULTS := $(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_IDS)))
 MUTANT_BASE    := $(addprefix $(MUTANT_DIR)/base/,$(addsuffix .result,$(MUTANT_UNITS)))
@@ -46,7 +51,8 @@ $(MUTANT_DIR)/%.result:
 	   echo "NOBUILD" > $@; exit 0; fi; \
 	 st=SURVIVED; detail="seeds $(MUTANT_SEEDS)"; \
 	 for seed in $(MUTANT_SEEDS); do \
-	   rc=0; timeout $(MUTANT_TIMEOUT) $(call SIM_RUN,$$dir/$$unit.f,tb_$$unit,$$seed,) > $$dir/seed$$seed.log 2>&1 || rc=$$?; \
+	   rc=0; timeout $(MUTANT_TIMEOUT) $(call SIM_RUN,$$dir/$$unit.f,tb_$$unit,$$seed,$(call SIM_CACHE,$$dir/model)) \
+	     > $$dir/seed$$seed.log 2>&1 || rc=$$?; \
 	   if [ $$rc -eq 124 ]; then st=TIMEOUT; detail="seed $$seed"; break; fi; \
 	   if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$dir/seed$$seed.log; then st=KILLED; detail="seed $$seed"; break; fi; \
 	 done; \
