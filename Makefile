@@ -106,11 +106,35 @@ TOP_IDS    := $(addprefix top.,$(TOP_TESTS) $(TOP_OPEN_TESTS))
 VL_IDS     := $(addprefix vl.,$(VL_TESTS))
 PROG_IDS   := $(addprefix prog.,$(PROG_TESTS)) $(addprefix prog_rate.,$(PROG_RATE_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) $(PROG_IDS) selftest.graph
-RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ALL_IDS)))
+
+# Start order, longest runs first. The Verilator runs lead because they wait
+# for their build, and the program runs follow because they lengthen with
+# their programs. The top-level runs that took 40 s of CPU time or more come
+# next, longest first, and the rest start in list order.
+TOP_FIRST  := litmus_mp.rvwmo.50 litmus_mp.tso.51 litmus_iriw_readers.rvwmo.177 mp_random.tso.46 \
+              litmus_corr.rvwmo.56 litmus_sb.rvwmo.52 dr05_tso_mp.rvwmo.74 litmus_sb.tso.53 \
+              mp_noreorder.tso.43 mp_replay_all.rvwmo.44 dr05_tso_mp.tso.73 \
+              litmus_iriw_readers.tso.178 litmus_lb.tso.55 litmus_corr.tso.57 mp_reset_one.tso.174 \
+              litmus_2+2w.rvwmo.58 mp_random.rvwmo.45 litmus_lb.rvwmo.54 litmus_2+2w.tso.59 \
+              pred_repeat.rvwmo.181 mp_snoop.tso.41 litmus_iriw.rvwmo.60 mp_reset.tso.172 \
+              mp_reset.rvwmo.171 mp_faults.tso.175 mp_miss.rvwmo.42 throughput.rvwmo.93 \
+              pred_repeat.tso.182 sr5_mode_change.tso.39 dr14_alloc_after_flush.tso.32 \
+              litmus_iriw.tso.61 mp_faults.rvwmo.176 mp_target.rvwmo.47 mp_reset_one.rvwmo.173 \
+              reset_first_cycle.tso.34 dr03_fence_tso.tso.72 sr5_mode_change.rvwmo.38 \
+              dr14_alloc_after_flush.rvwmo.33 flush.tso.9 random.tso.2 reset.rvwmo.5 \
+              random_state.rvwmo.11 reset_first_cycle.rvwmo.35 reset.tso.6 random_nrm.tso.68 \
+              random.rvwmo.1 sr4_slow_device.rvwmo.65 alloc_after_flush.rvwmo.10 \
+              sr4_slow_device.tso.66 dr03_fence_tso.rvwmo.71 random_no_reorder.rvwmo.69 \
+              replay_port.rvwmo.94 dr06_sc_timeout.tso.76 write_restore.tso.84 faults.rvwmo.7
+FIRST_IDS  := $(VL_IDS) $(PROG_IDS) $(addprefix top.,$(TOP_FIRST))
+ORDER_IDS  := $(foreach id,$(FIRST_IDS),$(filter $(id),$(ALL_IDS))) $(filter-out $(FIRST_IDS),$(ALL_IDS))
+RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ORDER_IDS)))
 
 .PHONY: all lint test regress single progs elab model formal synth pnr clean tool-versions coverage
 
 all: lint elab test
+
+include dv/coverage/coverage.mk
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator and slang on each shipped build
@@ -158,9 +182,16 @@ single:
 progs:
 	python3 dv/tests/trace.py --check --out $(PROG_DIR) $(sort $(wildcard dv/tests/cases/*.S))
 
+# The shared models are filled, beside the short unit runs, before the rest
+# start, because make does not keep its start order for runs that wait on a
+# prerequisite
+EARLY_RESULTS = $(filter $(BUILD)/test/unit.% $(BUILD)/test/selftest.%,$(RESULTS))
+
 regress:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(MODEL_DIR)/base.ready $(MODEL_DIR)/wrap.ready \
+	   $(EARLY_RESULTS) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(filter-out $(EARLY_RESULTS),$(RESULTS)) || true
 	@cat $(RESULTS) 2>/dev/null | sort
 	@pass=$$(cat $(RESULTS) | grep -c '^PASS'); \
 	 fail=$$(cat $(RESULTS) | grep -c '^FAIL'); \
@@ -200,16 +231,45 @@ top_args = $(if $(filter random_state,$(call top_name,$(1))),+TEST=random $(call
 ACHK_SEQ_W := 7
 top_args  += $(if $(filter achk_wrap,$(call top_name,$(1))),$(call SIM_DEFINE,NB_TB_SEQ_W=$(ACHK_SEQ_W)))
 
+# ----------------------------------------------------------------------------
+# Shared simulation models
+# ----------------------------------------------------------------------------
+# Runs with the same sources and build options share one model folder, which
+# the simulator fills as it compiles. A short run fills it before the others
+# start, so that they do not all compile at once. Its verdict is not judged,
+# because a model that does not build fails every run that uses it.
+MODEL_DIR  := $(BUILD)/test/models
+WRAP_IDS   := $(filter top.achk_wrap.%,$(TOP_IDS))
+STATE_IDS  := $(filter top.random_state.%,$(TOP_IDS))
+BASE_IDS   := $(filter-out $(WRAP_IDS) $(STATE_IDS),$(TOP_IDS)) $(PROG_IDS)
+
+$(MODEL_DIR)/%.ready:
+	@mkdir -p $(MODEL_DIR)/$*
+	@$(call SIM_RUN,$(TB_F),tb,1,$(call SIM_CACHE,$(MODEL_DIR)/$*) $(SVA_FILES) $(MODEL_OPTS_$*) \
+	   +TEST=random +MODE=rvwmo +OPS=20) > $(MODEL_DIR)/$*.log 2>&1 || true
+	@touch $@
+
+MODEL_OPTS_base :=
+MODEL_OPTS_wrap  = $(call SIM_DEFINE,NB_TB_SEQ_W=$(ACHK_SEQ_W))
+
+$(addprefix $(BUILD)/test/,$(addsuffix .result,$(BASE_IDS))): | $(MODEL_DIR)/base.ready
+$(addprefix $(BUILD)/test/,$(addsuffix .result,$(WRAP_IDS))): | $(MODEL_DIR)/wrap.ready
+
+# The random start state is a build option, so that run keeps a build of its own
+top_model = $(if $(filter achk_wrap,$(call top_name,$(1))),$(call SIM_CACHE,$(MODEL_DIR)/wrap),\
+              $(if $(filter random_state,$(call top_name,$(1))),,$(call SIM_CACHE,$(MODEL_DIR)/base)))
+
 $(BUILD)/test/top.%.result:
 	@mkdir -p $(BUILD)/test
-	@rc=0; $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$*),$(SVA_FILES) $(call top_args,$*)) > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
+	@rc=0; $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$*),$(call top_model,$*) $(SVA_FILES) $(call top_args,$*)) \
+	   > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/top.$*,top.$*)
 
 # Each run builds its own trace, so that runs of one program never share files
 prog_run = python3 dv/tests/trace.py --check --seed $(call top_seed,$(2)) --out $(BUILD)/test/$(1).$(2) \
              dv/tests/cases/$(call top_name,$(2)).S && \
-           $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(SVA_FILES) +TEST=$(1) \
-             +MODE=$(call top_mode,$(2)) +PROG=$(BUILD)/test/$(1).$(2)/$(call top_name,$(2)).trace)
+           $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(call SIM_CACHE,$(MODEL_DIR)/base) $(SVA_FILES) \
+             +TEST=$(1) +MODE=$(call top_mode,$(2)) +PROG=$(BUILD)/test/$(1).$(2)/$(call top_name,$(2)).trace)
 
 $(BUILD)/test/prog.%.result:
 	@mkdir -p $(BUILD)/test
@@ -224,19 +284,14 @@ $(BUILD)/test/prog_rate.%.result:
 # ----------------------------------------------------------------------------
 # Top-level testbench in Verilator
 # ----------------------------------------------------------------------------
-VL_DIR := $(BUILD)/verilator
-
-$(VL_DIR)/Vtb:
-	@mkdir -p $(VL_DIR)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) -CFLAGS -O1 \
-	  --top-module tb -Mdir $(VL_DIR) -f $(TB_F) $(SVA_FILES) -o Vtb > $(VL_DIR)/build.log 2>&1 \
-	  || { tail -40 $(VL_DIR)/build.log; exit 1; }
-
-$(BUILD)/test/vl.%.result: $(VL_DIR)/Vtb
+# The regression runs the instrumented coverage build, and each passing run
+# leaves its coverage data for the merge of make coverage.
+$(BUILD)/test/vl.%.result: $(COV_BIN)
 	@mkdir -p $(BUILD)/test
-	@rc=0; $(VL_DIR)/Vtb +TEST=$(call top_name,$*) +MODE=$(call top_mode,$*) +verilator+seed+$(call top_seed,$*) \
-	   > $(BUILD)/test/vl.$*.log 2>&1 || rc=$$?; \
-	 $(call judge,$(BUILD)/test/vl.$*,vl.$*)
+	@rc=0; $(call cov_run,$(COV_BIN),$*,$(BUILD)/test/vl.$*.dat.part) > $(BUILD)/test/vl.$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/vl.$*,vl.$*); \
+	 if grep -q '^PASS' $(BUILD)/test/vl.$*.result; then mv $(BUILD)/test/vl.$*.dat.part $(BUILD)/test/vl.$*.dat; \
+	 else rm -f $(BUILD)/test/vl.$*.dat.part; fi
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
@@ -256,9 +311,17 @@ model:
 # ----------------------------------------------------------------------------
 # Formal proofs at four-entry queues
 # ----------------------------------------------------------------------------
-FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+# Proofs that take longest start first, the rest in name order
+FORMAL_FIRST := replay_check search forward replay search_groups
+FORMAL_JOBS  := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_DONE  := $(addprefix $(BUILD)/formal/,$(addsuffix .done,$(filter $(FORMAL_JOBS),$(FORMAL_FIRST)) \
+                  $(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))))
 
-formal: $(addprefix $(BUILD)/formal/,$(addsuffix .done,$(FORMAL_JOBS)))
+formal:
+	@rm -f $(FORMAL_DONE)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_DONE) || true
+	@missing=0; for f in $(FORMAL_DONE); do [ -f $$f ] || missing=$$((missing + 1)); done; \
+	 test $$missing -eq 0 || { echo "formal: $$missing of $(words $(FORMAL_JOBS)) proofs failed"; exit 1; }
 	@echo "formal: $(words $(FORMAL_JOBS)) proofs pass"
 
 $(BUILD)/formal/%.done: formal/%.sby
@@ -290,4 +353,3 @@ tool-versions:
 clean:
 	rm -rf $(BUILD)
 include dv/mutants/mutants.mk
-include dv/coverage/coverage.mk
