@@ -58,18 +58,18 @@ export PLACE_DENSITY             = 0.60
 export TNS_END_PERCENT           = 100
 export SETUP_SLACK_MARGIN        = 0
 
-# At BC the outputs are padded up to the WC latency of the port clock, and
-# detailed routing took up to 33 ps of hold slack off these buffer chains at
-# the reduced size. At full size it took up to 79 ps, more than this margin.
+# Detailed routing took up to 33 ps of hold slack off the hold buffer chains
+# of the outputs at the reduced size, and up to 79 ps at full size, when the
+# port delays counted from a virtual clock at the WC tree latency.
 export HOLD_SLACK_MARGIN         = 50
 
 # ----------------------------------------------------------------------------
 # Clock tree
 # ----------------------------------------------------------------------------
-# The port delays count from the expected insertion delay of the tree
-# (pnr/sizes.mk), which holds only if every register sees nearly the same
-# latency. Without a limit the full-size tree came to 272 ps of skew and
-# hold could not be met. The limit is handed to the router by tools/pnr.mk.
+# The port delays count from the clock's arrival at one register, which
+# stands for every register only if all see nearly the same latency. Without
+# a limit the full-size tree came to 272 ps of skew and hold could not be
+# met. The limit is handed to the router by tools/pnr.mk.
 export PNR_CLOCK_SKEW_LIMIT      = 60
 
 # ----------------------------------------------------------------------------

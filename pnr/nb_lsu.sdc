@@ -10,23 +10,29 @@ set clk_period      2778
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # ----------------------------------------------------------------------------
-# Port clock
+# Clock at the registers
 # ----------------------------------------------------------------------------
-# The ports are timed against a virtual clock that reaches the neighbouring
-# flops as late as the tree reaches the block's own, so the port budgets
-# count from the clock's arrival at the registers rather than from the clock
-# port. Its source latency is the insertion delay of the tree at WC, measured
-# per size and given by pnr/sizes.mk. One value serves both corners, because
-# a minimum and a maximum would act as early and late latencies and add
-# their spread to every port check. At BC the port clock is therefore later
-# than the faster tree, so outputs get hold buffers and input hold is
-# optimistic by the difference. Before the tree is built, clk carries the
-# same latency as ideal network latency, which the propagated clock replaces.
+# Every port delay counts from the clock's arrival at the clock pin of one
+# register of the block, the mode hold flop of the register file, which
+# exists under the same name at every size. The timer takes that arrival from
+# the tree at each corner, so the ports follow the block's own clock at WC and
+# at BC. A port clock latency per corner is not used, because the flow reads
+# one SDC for both corners and the timer takes a minimum and a maximum latency
+# as early and late arrival on every check, not as a value per corner. The
+# flow writes the reference pin into the SDC of every step.
+#
+# Before the tree is built, clk carries the expected insertion delay at WC as
+# ideal latency, which the reference pin sees as well, so ports and registers
+# move together. Synthesis reads the reference pin as the clock itself with
+# the same latency, which leaves its port budgets as they were.
 set clk_latency     $::env(PNR_CLOCK_LATENCY)
 
-create_clock -name clk_ports -period $clk_period
-set_clock_latency -source $clk_latency [get_clocks clk_ports]
 set_clock_latency $clk_latency [get_clocks clk]
+
+set port_reference  [get_pins {u_regs.mode_hold_reg*/CLK}]
+if {[llength $port_reference] != 1} {
+    error "nb_lsu.sdc: expected one clock pin of u_regs.mode_hold_reg, found [llength $port_reference]"
+}
 
 # ----------------------------------------------------------------------------
 # Port budgets
@@ -41,10 +47,10 @@ set output_min         0
 
 set data_inputs     [delete_from_list [all_inputs] [get_ports clk]]
 
-set_input_delay  -max $input_max  -clock clk_ports $data_inputs
-set_input_delay  -min $input_min  -clock clk_ports $data_inputs
-set_output_delay -max $output_max -clock clk_ports [all_outputs]
-set_output_delay -min $output_min -clock clk_ports [all_outputs]
+set_input_delay  -max $input_max  -clock clk -reference_pin $port_reference $data_inputs
+set_input_delay  -min $input_min  -clock clk -reference_pin $port_reference $data_inputs
+set_output_delay -max $output_max -clock clk -reference_pin $port_reference [all_outputs]
+set_output_delay -min $output_min -clock clk -reference_pin $port_reference [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Reset

@@ -153,46 +153,182 @@ report_checks -path_delay max -corner [lindex $corners 0] -group_path_count 5
 report_checks -path_delay min -corner [lindex $corners end] -group_path_count 5
 
 # ----------------------------------------------------------------------------
-# Port hold at BC with the port clock at the BC tree
+# Port delays of the final SDC
 # ----------------------------------------------------------------------------
-# The SDC gives the port clock the WC insertion delay at both corners, which
-# makes input hold at BC optimistic. The port paths are timed again at the
-# last corner with the port clock moved to the middle of that corner's own
-# insertion delay.
-set hold_corner [lindex $corners end]
-set port_clock  [get_clocks -quiet clk_ports]
-with_output_to_variable latency_text {
-    report_clock_latency -clocks clk -corner $hold_corner -digits 1
+# Every data input and every output must carry a minimum and a maximum delay
+# on clk, counted from the clock pin of one register. A port delay line of
+# another form is not understood and fails.
+set port_delay  [dict create]
+set references  {}
+set sdc_in      [open $results/6_final.sdc r]
+foreach line [split [read $sdc_in] "\n"] {
+    if {![regexp {^set_(input|output)_delay } $line]} {
+        continue
+    }
+    if {![regexp {^set_(input|output)_delay ([-0-9.]+) -clock \[get_clocks \{clk\}\]( -min| -max)? -add_delay -reference_pin \[get_pins \{([^\}]+)\}\] \[get_ports \{([^\}]+)\}\]$} \
+              $line -> direction value bound reference port]} {
+        fail "port delay not understood: $line"
+        continue
+    }
+    set bounds [expr {$bound eq "" ? {min max} : [string trim $bound " -"]}]
+    foreach bound $bounds {
+        dict set port_delay $direction $port $bound $value
+    }
+    if {$reference ni $references} {
+        lappend references $reference
+    }
 }
-set tree_latency ""
-foreach line [split $latency_text "\n"] {
-    if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> earliest latest]} {
-        set tree_latency [expr {($earliest + $latest) / 2.0}]
-        break
+close $sdc_in
+
+proc ports_missing_delays {direction ports} {
+    set missing 0
+    foreach port $ports {
+        foreach bound {min max} {
+            if {![dict exists $::port_delay $direction $port $bound]} {
+                incr missing
+                break
+            }
+        }
+    }
+    return $missing
+}
+
+set data_inputs    {}
+foreach port [all_inputs] {
+    if {[get_full_name $port] ne "clk"} {
+        lappend data_inputs [get_full_name $port]
+    }
+}
+set outputs        {}
+foreach port [all_outputs] {
+    lappend outputs [get_full_name $port]
+}
+set input_missing  [ports_missing_delays input $data_inputs]
+set output_missing [ports_missing_delays output $outputs]
+note "Inputs with min and max delays" "[expr {[llength $data_inputs] - $input_missing}] of [llength $data_inputs]"
+note "Outputs with min and max delays" "[expr {[llength $outputs] - $output_missing}] of [llength $outputs]"
+if {[llength $data_inputs] == 0 || [llength $outputs] == 0 || $input_missing != 0 || $output_missing != 0} {
+    fail "port without both a minimum and a maximum delay"
+}
+
+set reference_pin ""
+if {[llength $references] == 1} {
+    set reference_pin [get_pins -quiet [lindex $references 0]]
+}
+if {[llength $reference_pin] != 1 || ![get_property $reference_pin is_register_clock]} {
+    fail "port delays not counted from one register clock pin ($references)"
+    set reference_pin ""
+} else {
+    note "Port reference pin" [get_full_name $reference_pin]
+}
+
+# ----------------------------------------------------------------------------
+# Port paths at each corner
+# ----------------------------------------------------------------------------
+# A connected port without a finite slack is not timed. An input with no
+# load and an output driven by a tie cell have no path to time, and are
+# counted apart. The clock's arrival at the reference pin is read off the
+# worst input path of each corner and bound, where the input port's arrival
+# is that arrival plus the port delay.
+proc tied_off {pins} {
+    set drivers 0
+    foreach pin $pins {
+        if {[get_property $pin direction] ne "output"} {
+            continue
+        }
+        incr drivers
+        foreach cell_pin [get_pins -quiet -of_objects [get_cells -of_objects $pin]] {
+            if {[get_property $cell_pin direction] eq "input"} {
+                return 0
+            }
+        }
+    }
+    return [expr {$drivers > 0}]
+}
+
+set untimed  0
+set unloaded 0
+set tied     0
+foreach name [concat $data_inputs $outputs] {
+    set port [get_ports $name]
+    set net  [get_nets -quiet -of_objects $port]
+    set pins {}
+    if {$net ne ""} {
+        set pins [get_pins -quiet -of_objects $net]
+    }
+    if {[llength $pins] == 0} {
+        incr unloaded
+        continue
+    }
+    if {[get_property $port direction] eq "output" && [tied_off $pins]} {
+        incr tied
+        continue
+    }
+    foreach bound {max min} {
+        set slack [get_property $port slack_$bound]
+        if {![string is double -strict $slack] || abs($slack) > 1e9} {
+            incr untimed
+            break
+        }
+    }
+}
+note "Ports without timed paths" $untimed
+note "Ports on no cell (no path)" $unloaded
+note "Outputs tied off (no path)" $tied
+if {$untimed != 0} {
+    fail "port paths not timed"
+}
+
+foreach corner $corners {
+    foreach bound {max min} {
+        set worst ""
+        foreach group {input output} {
+            if {$group eq "input"} {
+                set paths [find_timing_paths -path_delay $bound -corner $corner -from [all_inputs]]
+            } else {
+                set paths [find_timing_paths -path_delay $bound -corner $corner -to [all_outputs]]
+            }
+            if {[llength $paths] == 0} {
+                fail "no $group path timed for $bound at $corner"
+                continue
+            }
+            set path  [lindex $paths 0]
+            set slack [get_property $path slack]
+            set worst [expr {$worst eq "" ? $slack : min($worst, $slack)}]
+            if {$group eq "input" && $reference_pin ne ""} {
+                set first   [lindex [get_property $path points] 0]
+                set port    [get_full_name [get_property $first pin]]
+                set arrival [expr {[get_property $first arrival] - [dict get $port_delay input $port $bound]}]
+                note "Clock at reference pin $corner $bound (ps)" [format %.1f $arrival]
+            }
+        }
+        if {$worst ne ""} {
+            set kind [expr {$bound eq "max" ? "setup" : "hold"}]
+            note "Worst port $kind slack $corner (ps)" [format %.1f $worst]
+        }
     }
 }
 
-set port_paths {}
-if {$port_clock ne "" && $tree_latency ne ""} {
-    set_clock_latency -source $tree_latency $port_clock
-    set port_paths [concat \
-        [find_timing_paths -path_delay min -corner $hold_corner -from [all_inputs]] \
-        [find_timing_paths -path_delay min -corner $hold_corner -to [all_outputs]]]
-}
-if {[llength $port_paths] == 0} {
-    fail "port hold at $hold_corner not timed at its tree latency"
-} else {
-    set port_hold [get_property [lindex $port_paths 0] slack]
-    foreach path $port_paths {
-        set port_hold [expr {min($port_hold, [get_property $path slack])}]
+foreach corner $corners {
+    with_output_to_variable latency_text {
+        report_clock_latency -clocks clk -corner $corner -digits 1
     }
-    note "Clock latency $hold_corner (ps)" [format %.1f $tree_latency]
-    note "Worst port hold slack $hold_corner (ps)" [format %.1f $port_hold]
-    if {$port_hold < 0} {
-        fail "port hold at $hold_corner with the port clock at its tree latency"
+    set tree ""
+    foreach line [split $latency_text "\n"] {
+        if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> earliest latest]} {
+            set tree "$earliest to $latest"
+            break
+        }
     }
-    report_checks -path_delay min -corner $hold_corner -from [all_inputs]
+    if {$tree eq ""} {
+        fail "clock latency at $corner not reported"
+    } else {
+        note "Clock latency $corner (ps)" $tree
+    }
 }
+
+report_checks -path_delay min -corner [lindex $corners end] -from [all_inputs]
+report_checks -path_delay min -corner [lindex $corners end] -to [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Report

@@ -45,5 +45,6 @@ else
 $(error PNR_SIZE must be reduced or full, not '$(PNR_SIZE)')
 endif
 
-# Expected insertion delay of the clock tree at WC, in ps, read by the SDC
+# Expected insertion delay of the tree at WC, in ps, the ideal latency of clk
+# in the SDC until the tree is built
 export PNR_CLOCK_LATENCY
