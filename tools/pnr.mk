@@ -28,12 +28,20 @@ PNR_LAYOUT_FILES := pnr/config.mk pnr/nb_lsu.sdc pnr/time_reset.tcl pnr/place_ma
 # ----------------------------------------------------------------------------
 # Synthesis at the layout's sizes, with stages kept for the equivalence check
 # ----------------------------------------------------------------------------
+# gatesyn warns with SDC-002 on every port delay line, because it reads
+# -reference_pin as the clock at that pin, and with the clock's ideal latency
+# it then counts the port delays from the registers' clock edge as before.
+# Any other SDC message means that a line was dropped (a port delay whose
+# reference register was not found leaves its ports untimed), so the netlist
+# is removed and the step fails.
 $(PNR_SYNTH_NET): $(PNR_RTL) $(PNR_LAYOUT_FILES) tools/synth.tcl tools/pnr_synth.tcl
 	@mkdir -p $(PNR_SYNTH_DIR)
 	gatesyn tools/pnr_synth.tcl '$(PNR_PARAMETERS)' $(PNR_TOP) $(RTL_F) pnr/nb_lsu.sdc \
 	  $(PNR_SYNTH_DIR) $(NUM_CORES) '$(strip $(SYNTH_CELL_LIBS))' '$(strip $(SYNTH_MACRO_LIBS))' \
 	  '$(SYNTH_DONT_USE)' '-stages $(abspath $(PNR_SYNTH_DIR))/stages' \
 	  > $(PNR_SYNTH_DIR)/synth.log 2>&1 || { tail -40 $(PNR_SYNTH_DIR)/synth.log; exit 1; }
+	@if grep 'SDC-[0-9]' $(PNR_SYNTH_DIR)/synth.log | grep -v 'reference_pin is read as the clock at that pin$$'; then \
+	  rm -f $@; echo "pnr: synthesis left a line of pnr/nb_lsu.sdc unrun"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # Stock flow under the router, from the synthesized netlist to GDS
