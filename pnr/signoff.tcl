@@ -1,5 +1,5 @@
 # ============================================================================
-# signoff.tcl : routing, DRC and two-corner timing of the final layout
+# signoff.tcl : routing, DRC, port delays and two-corner timing
 # ============================================================================
 # Reads PNR_RESULTS and PNR_REPORTS (the flow's results and reports folders),
 # PNR_CORNER_LIBS (corner names and Liberty files, in pairs) and PNR_REPORT.
