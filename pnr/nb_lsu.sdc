@@ -22,9 +22,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # flow writes the reference pin into the SDC of every step.
 #
 # Before the tree is built, clk carries the expected insertion delay at WC as
-# ideal latency, which the reference pin sees as well, so ports and registers
-# move together. Synthesis reads the reference pin as the clock itself with
-# the same latency, which leaves its port budgets as they were.
+# ideal latency. The timer adds it at the reference pin of an output delay but
+# not of an input delay, so until the tree is built input paths look shorter
+# by that latency in setup and longer in hold. Hold is first repaired with the
+# tree in place, and setup is repaired again after it. Synthesis reads the
+# reference pin as the clock itself with the same latency, which leaves its
+# port budgets as they were.
 set clk_latency     $::env(PNR_CLOCK_LATENCY)
 
 set_clock_latency $clk_latency [get_clocks clk]
