@@ -155,9 +155,14 @@ $(PNR_EQ_DIR)/rtl_synth.pass: $(PNR_SYNTH_NET)
 	  || { echo "reads past an end in the RTL (SV-276): $$(grep -c 'SV-276' ref.log)" >> result.txt; exit 1; }
 	@touch $@
 
-# Synthesized against routed netlist, register by register
+# Synthesized against routed netlist, register by register. The flow's own
+# copy of its input must equal the netlist of step 1, so that the chain never
+# joins a netlist that the layout did not read.
 $(PNR_EQ_DIR)/synth_route.pass: $(PNR_SYNTH_NET) $(PNR_ROUTED_NET)
 	@rm -rf $(PNR_EQ_ROUTE_DIR) $@ && mkdir -p $(PNR_EQ_ROUTE_DIR)/in
+	@cmp -s $(PNR_SYNTH_NET) $(PNR_RESULTS)/1_2_yosys.v || \
+	  { echo "equivalence synth-route: FAIL, the flow's input differs from $(PNR_SYNTH_NET)" \
+	    | tee $(PNR_EQ_ROUTE_DIR)/result.txt; exit 1; }
 	cp $(PNR_SYNTH_NET) $(PNR_EQ_ROUTE_DIR)/in/synth.v
 	cp $(PNR_ROUTED_NET) $(PNR_EQ_ROUTE_DIR)/in/routed.v
 	{ $(call PNR_EQ_JOB_HEAD,synth.v,routed.v); \
