@@ -30,11 +30,17 @@ mutants:
 # ----------------------------------------------------------------------------
 # Unmodified design
 # ----------------------------------------------------------------------------
+# The unmodified unit runs every seed that a mutant runs, so that no kill rests
+# on a seed that the design itself fails
 $(MUTANT_DIR)/base/%.result:
 	@mkdir -p $(MUTANT_DIR)/base
-	@rc=0; timeout $(MUTANT_TIMEOUT) $(call SIM_RUN,dv/unit/$*/$*.f,tb_$*,1,) > $(MUTANT_DIR)/base/$*.log 2>&1 || rc=$$?; \
-	 st=FAIL; if [ $$rc -eq 0 ] && grep -q '^PASS' $(MUTANT_DIR)/base/$*.log; then st=PASS; fi; \
-	 echo "$$st" > $@
+	@st=PASS; detail=""; \
+	 for seed in $(MUTANT_SEEDS); do \
+	   rc=0; timeout $(MUTANT_TIMEOUT) $(call SIM_RUN,dv/unit/$*/$*.f,tb_$*,$$seed,$(call SIM_CACHE,$(MUTANT_DIR)/base/$*.model)) \
+	     > $(MUTANT_DIR)/base/$*.seed$$seed.log 2>&1 || rc=$$?; \
+	   if [ $$rc -ne 0 ] || ! grep -q '^PASS' $(MUTANT_DIR)/base/$*.seed$$seed.log; then st=FAIL; detail="$$detail seed $$seed"; fi; \
+	 done; \
+	 echo "$$st$$detail" > $@
 
 # ----------------------------------------------------------------------------
 # One mutant: apply, build check, then seeds until the test fails
