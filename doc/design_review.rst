@@ -13,7 +13,9 @@ from one replay at a time to the replay pipeline was reviewed in the same way an
 added eight cases. The address check of the unresolved flag was reviewed in the
 same way and added five cases, and the pipe model then found three more. The
 change to the dependence predictor was reviewed in the same way after the two
-cases that motivated it, and the review added seven. Each
+cases that motivated it, and the review added seven. The plans for the layout's
+port constraints, the chain of equivalence checks and the shorter CI run were
+reviewed in the same way and added thirteen. Each
 finding names the failing case, its severity, the fix and the test or run that
 covers it. Tests are named as the regression names them (``make test``), with
 their seeds. Where the covering test is not yet written or does not pass, the
@@ -364,3 +366,85 @@ and the plan only.
      - No change. The copy compare runs beside the bank read, and the victim is picked one cycle before the training write.
      - ``make synth`` (worst paths of the top in ``syn/README.rst``, none in the predictor)
 
+
+4. Layout Constraints, Equivalence and CI Run
+=============================================
+
+The plans of this release for the port constraints of the layout, the chain of
+equivalence checks and the shorter CI run were reviewed in the same way before
+the runs that the figures come from. The review found the cases below.
+
+.. list-table:: Layout, equivalence and CI review
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-1
+     - Before the clock tree is built, the timer adds the ideal latency of ``clk`` at the reference pin of an output delay but not at that of an input delay. Input paths therefore look shorter in setup by the latency (324 ps at the reduced size, 552 ps at full size) until the tree is built.
+     - Timing risk, before the tree only
+     - None in this release. From the clock tree step on, the reference pin's propagated arrival counts for inputs and outputs alike, and setup is repaired there and after routing. The comments of the SDC and the layout notes state the behaviour. Known issue KW-31.
+     - Timing report of the placed reduced-size layout (``s_ld0_base[63]`` launched at 0 ps and captured at 324 ps), ``make pnr`` and ``make pnr PNR_SIZE=full`` (setup met at WC, +436.2 ps and +477.4 ps)
+   * - RV-2
+     - The sign-off port check looked up the virtual port clock, so removing that clock would fail ``make pnr`` at both sizes.
+     - Check failure
+     - The check now requires a minimum and a maximum delay from one register clock pin on every data port and a timed path on every connected port, and reports the arrival at the reference pin at each corner.
+     - ``make pnr`` (2,973 of 2,973 ports), ``make pnr PNR_SIZE=full`` (3,027 of 3,027)
+   * - RV-3
+     - A reference pin that matches nothing is only a warning in synthesis but stops the flow's timer, and a register inside a generate loop or one removed as unobservable would do so at one size only.
+     - Flow failure
+     - The reference is ``u_regs.mode_hold_reg``, outside any generate loop in a unit that does not shrink. The SDC stops unless exactly one pin matches, and step 1 fails on any SDC warning other than the reading of the reference pin.
+     - ``make pnr`` and ``make pnr PNR_SIZE=full`` (the same pin at both sizes)
+   * - RV-4
+     - A port clock latency per corner cannot be written for the stock flow, which reads one SDC after defining both corners, and the latency command has no corner option.
+     - Plan fault
+     - Not used. The register reference pin was taken, and the SDC says why.
+     - None needed
+   * - RV-5
+     - The chain keeps the RTL's unknown bits in its first check. With them free it meets the undecided outputs again, with them as don't-care it proves no more than the earlier hand-run job, and at the reduced size no read passes an end, so a reduced-size pass says nothing about them.
+     - No verdict
+     - Every read of the load queue indexed past its last entry returns zero (ID register 1.2). Synthesis reports no such read at either size, and the first check keeps the unknown bits free with no reset named.
+     - ``make pnr PNR_SIZE=full`` (RTL against the synthesized netlist equivalent), ``unit.load_queue``, ``make test``
+   * - RV-6
+     - The chain proves the routed netlist equal to the RTL only if both checks share their assumptions. A second check that leaves the first cycles unseen would pass a routed fault just after reset.
+     - Proof gap
+     - The second check pairs every register in strict mode with no reset assumed, with the same clock and Liberty files as the first, the macro's included, so it holds from any state.
+     - ``make pnr`` and ``make pnr PNR_SIZE=full`` (verdict lines of mode strict, register by register)
+   * - RV-7
+     - Nothing ensured that both checks read the netlist that the layout read.
+     - Proof gap
+     - The second check first compares the flow's copy of its input with the synthesized netlist of step 1 and fails on any difference.
+     - The files of both runs of this release were compared by hand and are identical. The compare in ``tools/pnr.mk`` was added after these runs and has not yet run in the target.
+   * - RV-8
+     - Batch runs of the simulator ignore a seed given as a plusarg, so a batch conversion would run every row on one seed.
+     - Lost seeds
+     - Batch runs are not used. Every run has its seed on its own command line, and runs of one model share its compiled work instead.
+     - ``make test``
+   * - RV-9
+     - The unmodified unit tests ran seed 1 only while mutants run seeds 1 to 3, so a mutant failing seed 2 counted as killed even if the design failed that seed. Any error exit counts as a kill.
+     - Wrong verdict
+     - The unmodified unit tests now run all three seeds and must pass each. A kill is still any error exit of a copy that elaborates. Known issue KW-33.
+     - ``make mutants``
+   * - RV-10
+     - The two-core budget was not shown, and the longer program runs add work.
+     - Target risk
+     - The whole CI run was measured on two cores and on six (section 5 of ``README.md``).
+     - ``taskset -c 0,1 .ci/run``, ``taskset -c 2-7 .ci/run``
+   * - RV-11
+     - The time-out of a mutant run counts wall-clock time with the compile included, so it depends on the machine's load.
+     - Flaky CI
+     - None. A time-out is no kill and fails the target, so it can fail CI but never pass a mutant. Seeds 2 and 3 reuse the row's compiled model. Known issue KW-33.
+     - ``make mutants``
+   * - RV-12
+     - The one instrumented build is two (the sequence-wrap test needs its own), and the random start state needs the simulator's own option, so not every run can share a build.
+     - Accounting
+     - The shared models are counted as they are: one simulator model for the top-level and program runs, one for the wrap test, a build of its own for the random start state, and two instrumented builds, which also give the Verilator verdicts of ``make test``.
+     - ``make test``, ``make coverage``
+   * - RV-13
+     - The Verilator build of the regression had no prerequisites, so a kept build folder would run old RTL after a change.
+     - Stale verdict
+     - The Verilator runs of ``make test`` use the instrumented build of ``make coverage``, which depends on every RTL, testbench and assertion source.
+     - ``make test``, ``make coverage``
