@@ -52,7 +52,8 @@ structure is searched by a store address or a snoop address. The memory model
 | `make mutants` | One-line RTL faults from the mutant table against the unit tests |
 | `make coverage` | Line and branch coverage of the RTL from the top-level tests |
 | `make synth` | Synthesis of the full-size design at 360 MHz |
-| `make pnr` | Layout of the whole block at reduced sizes, with sign-off checks (outside CI); `PNR_SIZE=full` lays out the full-size block from the same config and constraints |
+| `make pnr PNR_SIZE=full` | Layout of the whole full-size block with its sign-off checks, equivalence checks and gate-level tests, the release check of layout (outside CI, about an hour) |
+| `make pnr` | The same steps on the block at reduced sizes, the quick layout run (about 20 minutes) |
 | `make progs` | Build the test programs and check their traces |
 | `make tool-versions` | Print the versions of the simulator and the synthesis, layout and equivalence tools |
 
@@ -69,49 +70,54 @@ each hart.
 - `doc/known_issues.rst`: failing tests, missed targets and features not yet built.
 - `dv/tb/README.rst`: the two-hart testbench and its constraint-graph scoreboard.
 - `dv/tests/README.rst`: program traces and the issue models of the program runs.
-- `pnr/README.rst`: the layout flow, the reduced sizes it takes, and the full-size attempts.
+- `pnr/README.rst`: the layout flow, its constraints, and the results at full and reduced size.
 - `syn/README.rst`: full-size synthesis and its worst paths.
 
 ## Measured results
 
-Each figure below names the make target that measured it. The performance
-targets are the requirements' figures, and the replay rates are measured with
-the address check on (FILTER bit 2), which software sets after reset. The
-synthesis figures are of the full-size design. The release check of layout is
-the reduced-size run of `make pnr`, which passes every check. The full-size run
-(`make pnr PNR_SIZE=full`) routes cleanly and meets setup at both corners but
-misses hold at the fast corner on the outputs, after two attempts in this
-release (known issue KT-5).
+Each figure below names the make target that measured it, on the RTL of
+release 1.2 (ID register 0x4E420102). The performance targets are the
+requirements' figures, and the replay rates are measured with the address check
+on (FILTER bit 2), which software sets after reset. The synthesis figures are of
+the full-size design. The release check of layout is the full-size run, `make
+pnr PNR_SIZE=full`, because it lays the block out as it is shipped, with both
+RAM macros and every queue and table at its own size, and it passes every check.
+The reduced-size run of `make pnr` stays as the quick run (`pnr/README.rst`,
+section 8).
 
 | Figure | Value | Target or make target |
 |---|---|---|
 | Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 170 pass, none fails | `make test` |
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
-| Replays per thousand committed loads, ISA-simulator programs with no invalidations | memmove 5.8, list_walk 6.0, store_loop 14.3, atomic_counter 32.5, producer_consumer 11.2, copy_align at six drawn alignments 0.0 to 0.8 | at most 50, `make test` (`prog_rate.*`) |
-| Replays under two-hart traffic with one invalidation per 50 cycles | 15.4% of committed loads (13.2 per thousand for an unresolved store, 141.0 for an epoch, 180.5 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
+| Replays per thousand committed loads, ISA-simulator programs with no invalidations (committed loads in parentheses) | memmove 7.2 (11,990), list_walk 5.9 (10,149), store_loop 0.0 (10,123, one replay), atomic_counter 1.6 (603, its loop bound by its atomics, known issue KW-32), producer_consumer 2.1 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196) | at most 50, `make test` (`prog_rate.*`) |
+| Replays under two-hart traffic with one invalidation per 50 cycles | 15.4% of committed loads (13.2 per thousand for an unresolved store, 141.1 for an epoch, 180.5 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
 | Replay-port use under the replay-all filter, always-hitting loads | 8,000 replay reads for 8,000 committed loads, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
-| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 4,990 plain and 5,010 fenced runs) | `make test LITMUS=mp MODE=tso` |
+| Litmus MP under TSO, 10,000 runs with random timing | @LITMUS@ |
 | Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW (and IRIW with agent readers) in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
 | One store and load pair with a true dependence through a late store address, 100 times in each of eight phases (clear period, address check, one group a pair or back to back) | 10 squashes in 800 pairs in each mode, one training squash a phase and one after each periodic clear | `make test TEST=pred_repeat MODE=rvwmo SEED=181` |
 | Two-hart resets in mid-traffic that cut an LR, SC, AMO or IO load at the head, scoreboard told by the line-write and replay read ports | 11 of 18 hart resets in the four regression runs, 10 of them after the op's first request | `make test` (`top.mp_reset*`) |
 | Lint (Verilator -Wall, slang) at full size and four-entry queues | clean | `make lint` |
 | Elaboration check (latches, loops, undriven or multiply driven nets) | clean | `make elab` |
-| Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles), unresolved flag and bound of the SQ search, split-load merge in the load pipe; search pick among groups at 16 entries | proved by k-induction (k = 2, 2, 6, 3, 3, 3, 5, 2) in 126, 396, 9, 131, 26, 122, 3 and 70 s, and the load pipe cover job reaches its 12 cases, in one `make -j4 formal` of the CI run | `make formal` |
+| Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles), unresolved flag and bound of the SQ search, split-load merge in the load pipe; search pick among groups at 16 entries | proved by k-induction (k = 2, 2, 6, 3, 3, 3, 5, 2) in 424, 1,549, 40, 410, 101, 422, 12 and 309 s, and the load pipe cover job reaches its 12 cases, in one `make formal` beside `make test` on six cores | `make formal` |
 | Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
-| RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,287 of 2,287), branches 99.7% (780 of 782), five exclusions, 133 runs | `make coverage` |
-| Whole CI run (lint, elab, test, formal, mutants, coverage) on 8 cores | passed in 63.6 minutes on a clean clone with an empty HOME, on a machine shared with a layout run | `.ci/run` |
-| Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
-| Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
-| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,770 cells (84,330 registers, 2 macros), 66,099 um² | `make synth` |
-| Synthesis: worst setup slack, fan-out wires and layout estimate, two runs | +148.4 ps and +151.2 ps in both | `make synth` |
-| Layout at reduced sizes (release check): cells after synthesis and after layout | 100,897 and 125,155 | `make pnr` |
-| Layout: worst setup slack WC / BC | +321.8 ps / +1,306.4 ps | `make pnr` |
-| Layout: worst hold slack WC / BC; port paths at BC with the port clock at the BC tree latency | +91.1 ps / +15.6 ps; +41.4 ps | `make pnr` |
-| Layout: hold buffers at the clock tree step and after global routing | 14,677 and 569 | `make pnr` |
-| Layout: unrouted nets, router and final DRC violations | 0, 0 | `make pnr` |
-| Layout: routed netlist against the RTL; synthesized netlist from X | equivalent; test passes with every control output known (17,324 cycles) | `make pnr` |
-| Layout at full size (RTL of release 1.0, 30 ps hold margin): routing, setup WC / BC, hold WC / BC | every net routed, 0 DRC with both macros placed; +322.3 ps / +1,218.9 ps; +54.7 ps / −48.9 ps (missed, KT-5); equivalence gave no verdict; synthesized netlist from X passes | `make pnr PNR_SIZE=full` |
+| RTL line and branch coverage, top-level tests in Verilator | @COV@ | `make coverage` |
+| Whole CI run (lint, elab, test with formal beside it, mutants, coverage) on a clean clone with an empty HOME, six cores | @CI8@ | at most 30 minutes on eight cores (missed, KT-6), `taskset -c 2-7 .ci/run` |
+| Whole CI run on two cores, at the same time as the six-core run on the other cores | @CI2@ | under two hours (KT-7), `taskset -c 0,1 .ci/run` |
+| Protocol model, two harts, eleven litmus programs, both modes, four filters | @MODEL1@ | `make model` |
+| Protocol model, load pipe, pipelined replay, store buffer and address check | @MODEL2@ | `make model` |
+| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,339 cells (84,330 registers, 2 macros), 66,013 um² | `make synth` |
+| Synthesis: worst setup slack, fan-out wires and layout estimate | +54.1 ps and +116.5 ps | `make synth` |
+| Layout at full size (release check): cells after synthesis and after layout, macros | 457,788 and 545,279, both RAM macros placed | `make pnr PNR_SIZE=full` |
+| Layout at full size: worst setup slack WC / BC, worst hold slack WC / BC | +477.4 ps / +1,537.4 ps, +63.6 ps / +41.7 ps | `make pnr PNR_SIZE=full` |
+| Layout at full size: hold buffers at the clock tree step and after global routing | 36,185 and 293 (13,910 and 5,758 under the earlier port clock, RTL of release 1.0) | `make pnr PNR_SIZE=full` |
+| Layout at full size: unrouted nets, router and final DRC violations, antenna violations | 0, 0, 0 | `make pnr PNR_SIZE=full` |
+| Layout at full size: RTL against the synthesized netlist, synthesized against the routed netlist | equivalent in 503 s with the job as committed (466 s in the run, whose job still named the reset), equivalent in 88 s (register by register) | `make pnr PNR_SIZE=full` |
+| Layout at full size: synthesized netlist from X, test `random` in RVWMO and TSO | both pass, every control output known for 10,100 and 9,601 cycles | `make pnr PNR_SIZE=full` |
+| Layout at reduced sizes (quick run): cells after synthesis and after layout | 101,397 and 116,877 | `make pnr` |
+| Layout at reduced sizes: worst setup slack WC / BC, worst hold slack WC / BC | +436.2 ps / +1,504.2 ps, +73.2 ps / +46.8 ps | `make pnr` |
+| Layout at reduced sizes: hold buffers at the clock tree step and after global routing | 5,600 and 142 (14,677 and 569 under the earlier port clock, RTL of release 1.1) | `make pnr` |
+| Layout at reduced sizes: unrouted nets, DRC violations, equivalence, gate-level tests | 0, 0, both checks equivalent, both tests pass (17,324 and 12,184 cycles with every control output known) | `make pnr` |
 
 ## Tools
 
