@@ -13,8 +13,7 @@ requirements is built, and no run shows data corruption or a hang.
 1.1 Failing Tests and Missed Targets
 ------------------------------------
 
-The tests and targets below are missed. The tests are kept in the regression,
-which reports them as known.
+The targets below are missed. No test of the regression fails.
 
 .. list-table:: Failing tests and missed targets
    :header-rows: 1
@@ -23,20 +22,21 @@ which reports them as known.
    * - No.
      - Test or target
      - Measured and cause
-   * - KT-5
-     - Layout of the full-size block at 360 MHz (``make pnr PNR_SIZE=full``)
-     - Four attempts missed, two in each release, and the reduced-size run
-       stays the release check. The best run, with the port delays counted
-       from a virtual port clock at the tree's insertion delay, the 60 ps skew
-       limit and the scripted macro placement, routed every net with no DRC
-       violation and met setup at both corners (WC +322.3 ps, BC +1,218.9 ps)
-       and hold at WC (+54.7 ps), but missed hold at BC by 48.9 ps at 465
-       output endpoints. The port clock keeps its WC latency at BC, so every
-       output is padded with hold buffers that routing then shortened. Timed
-       with the port clock at the BC tree latency, the port paths keep
-       +53.5 ps. The equivalence check of that routed netlist had given no
-       verdict when the run was reported, and the run was made on the RTL of
-       release 1.0 (``pnr/README.rst``, section 7).
+   * - KT-6
+     - The whole CI run (``.ci/run``) within 30 minutes on eight cores
+     - One run was measured in this release, on six cores of the build
+       machine (``taskset -c 2-7``) while the two-core run of KT-7 held the
+       other two. It passed in 42.7 minutes (``make test`` with ``make
+       formal`` beside it 1,965 s, ``make mutants`` 110 s, ``make coverage``
+       453 s). Eight cores were not measured alone. The work has grown with
+       the program runs, which now commit at least 10,000 loads each (27 runs,
+       about 3,300 s of CPU time against about 900 s before), while the
+       top-level runs in the simulator take about 7,000 s of CPU time. Sharing
+       one compiled model per build saves about 17%, because most of the cost
+       is simulation rather than compilation.
+   * - KT-7
+     - The whole CI run within two hours on two cores
+     - @KT7@
 
 1.2 Weaknesses
 --------------
@@ -94,18 +94,25 @@ corruption or hangs seen in any run.
      - A device read returns a value that no store wrote. Each hart's reference
        checks it against its own device read.
    * - KW-18
-     - ``make pnr`` lays out the whole block at reduced sizes (LQ 4, SQ 4, store
-       buffer 2, SSIT 64, LFST 8, 4-bit epochs), which is about 100,000 cells
-       after synthesis, above the 40,000 aimed at
+     - The quick layout run (``make pnr``) takes the whole block at reduced
+       sizes (LQ 4, SQ 4, store buffer 2, SSIT 64, LFST 8, 4-bit epochs),
+       which is about 100,000 cells after synthesis, above the 40,000 aimed at
      - Many units do not shrink with the parameters, and the granule table of
        the address check keeps its 256 entries. Every array is below the macro
        threshold at these sizes, so no register-file macro is placed there. The
-       full-size run (``PNR_SIZE=full``) places both macros and is KT-5.
+       release check is the full-size run (``make pnr PNR_SIZE=full``), which
+       places both macros and passes every check of ``make pnr``.
    * - KW-19
-     - The gate-level run of ``make pnr`` covers one test (``random``, RVWMO,
-       seed 1) on the synthesized netlist
-     - The routed netlist is proved equal to the RTL but not simulated. The
-       equivalence check pairs registers by function, not by name.
+     - The gate-level runs of ``make pnr`` cover the test ``random`` on the
+       synthesized netlist, in RVWMO (seed 1) and TSO (seed 2)
+     - The routed netlist is not simulated. It is proved equal to the
+       synthesized netlist register by register, and that netlist is proved
+       equal to the RTL with registers matched by function, because synthesis
+       removes constant and unread registers and merges equal ones. In every
+       gate-level log the known-output checker of the second hart
+       (``tb.hart1.dut``) counts no cycle, because the second hart gets no
+       clock in single-hart tests, and the pass rule reads the first hart's
+       count. No two-hart test runs at gate level.
    * - KW-21
      - A load that executes while an older replay read is in flight counts that
        read as an older replay
@@ -143,9 +150,10 @@ corruption or hangs seen in any run.
        cycles), and a one-bank training can write back the set of a load entry
        that the sweep cleared in the cycle after its read
      - The table is not reset, so nothing is trained until the first sweep
-       ends. In ``prog_rate.producer_consumer.rvwmo.117``, 3 of the 6
-       remaining squashes fall in that time. A load entry kept by the second
-       case keeps its old set for one more clear period.
+       ends. In the shorter form of ``prog_rate.producer_consumer.rvwmo.117``
+       of release 1.1, 3 of its 6 squashes fell in that time. The run that now
+       commits 10,081 loads was not broken down in the same way. A load entry
+       kept by the second case keeps its old set for one more clear period.
    * - KW-29
      - A cut SC or AMO that the two-hart graph lacked would be found only when
        a load or the final memory read its value
@@ -154,13 +162,40 @@ corruption or hangs seen in any run.
        the bytes written were overwritten unread. The line write's mask and
        data and the value read by the AMO are checked directly at the reset.
    * - KW-30
-     - The layout constraints give the port clock the WC insertion delay of the
-       tree at both corners
-     - One set of constraints serves both corners, and a minimum and maximum
-       latency would act as early and late arrival on every port check. At BC
-       the outputs are therefore padded with hold buffers up to the WC latency
-       (14,677 hold buffers at the clock tree step of the reduced-size run),
-       and input hold is optimistic by the difference, so ``pnr/signoff.tcl``
-       times the port paths again with the port clock at the BC tree latency
-       (+41.4 ps). Constraints per corner would remove both.
-
+     - The layout's port delays count from the clock's arrival at one register
+       (``u_regs.mode_hold_reg``), which stands for every register
+     - A port check is off by the skew between the reference register and the
+       port's own register. At full size after routing the BC tree reaches
+       the registers at 285.3 ps to 338.1 ps and the reference pin at 296.8 ps
+       to 314.7 ps (``make pnr PNR_SIZE=full``). The SDC stops the flow if the
+       pin is missing, and synthesis reads the pin as the clock itself.
+   * - KW-31
+     - Before the clock tree is built, input delays do not see the ideal
+       latency of ``clk`` at the reference pin, while outputs and registers do
+     - Until the tree is built, input paths look shorter in setup by the ideal
+       latency (324 ps at the reduced size, 552 ps at full size) and longer in
+       hold, which misleads timing-driven placement. From the clock tree step
+       on, the propagated arrival at the reference pin counts for inputs and
+       outputs alike, and both layouts meet setup and hold at both corners.
+       Dropping the ideal latency would make the steps before the tree
+       consistent, but it was found after the runs of this release.
+   * - KW-32
+     - ``prog_rate.atomic_counter.rvwmo.116`` commits 603 loads, below the
+       10,000 of the other program runs
+     - Each round of its loop holds two LR/SC pairs and five AMOs, which run
+       at the head one at a time, and three plain loads, so a round takes
+       about 145 cycles. 10,000 loads would need about 3,300 rounds and some
+       480,000 cycles. One replay moves its figure by 1.7 per thousand.
+   * - KW-33
+     - A mutant is killed by any error exit of a copy that elaborates, and its
+       time-out counts wall-clock time with the compile included
+     - A crash of the simulator would count as a kill. The kills of this
+       release were read in the logs of ``make mutants``, and each ends in a
+       failed check or assertion of the unit test. A time-out under heavy load
+       is no kill and fails the target, so it can fail CI but never pass a
+       mutant.
+   * - KW-34
+     - Nearly every load of ``prog_rate.store_loop.rvwmo.115`` lies in its
+       compare loop after each batch of stores
+     - The scatter loop holds stores only, so the figure measures loads that
+       follow recently drained stores.
