@@ -13,7 +13,7 @@ requirements is built, and no run shows data corruption or a hang.
 1.1 Failing Tests and Missed Targets
 ------------------------------------
 
-The targets below are missed. No test of the regression fails.
+The target below is missed. No test of the regression fails.
 
 .. list-table:: Failing tests and missed targets
    :header-rows: 1
@@ -24,19 +24,17 @@ The targets below are missed. No test of the regression fails.
      - Measured and cause
    * - KT-6
      - The whole CI run (``.ci/run``) within 30 minutes on eight cores
-     - One run was measured in this release, on six cores of the build
-       machine (``taskset -c 2-7``) while the two-core run of KT-7 held the
-       other two. It passed in 42.7 minutes (``make test`` with ``make
-       formal`` beside it 1,965 s, ``make mutants`` 110 s, ``make coverage``
-       453 s). Eight cores were not measured alone. The work has grown with
-       the program runs, which now commit at least 10,000 loads each (27 runs,
-       about 3,300 s of CPU time against about 900 s before), while the
-       top-level runs in the simulator take about 7,000 s of CPU time. Sharing
-       one compiled model per build saves about 17%, because most of the cost
-       is simulation rather than compilation.
-   * - KT-7
-     - The whole CI run within two hours on two cores
-     - @KT7@
+     - One attempt was made in this release, and eight cores were not measured
+       alone. On six cores of the build machine (``taskset -c 2-7``), while a
+       two-core run held the other two, the run passed in 42.7 minutes
+       (``make test`` with ``make formal`` beside it 1,965 s, ``make mutants``
+       110 s, ``make coverage`` 453 s). The two-core run passed in 71.9
+       minutes, so six cores ran ``make test`` only 1.5 times as fast as two.
+       The work has grown with the program runs, which now commit at least
+       10,000 loads each (27 runs, about 3,300 s of CPU time against about
+       900 s before), while the top-level runs in the simulator take about
+       7,000 s. Sharing one compiled model per build saves about 17%, because
+       most of the cost is simulation rather than compilation.
 
 1.2 Weaknesses
 --------------
