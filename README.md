@@ -102,7 +102,7 @@ section 8).
 | Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles), unresolved flag and bound of the SQ search, split-load merge in the load pipe; search pick among groups at 16 entries | proved by k-induction (k = 2, 2, 6, 3, 3, 3, 5, 2) in 424, 1,549, 40, 410, 101, 422, 12 and 309 s, and the load pipe cover job reaches its 12 cases, in one `make formal` beside `make test` on six cores | `make formal` |
 | Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
 | RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,287 of 2,287), branches 99.7% (780 of 782), five exclusions, 133 runs | `make coverage` |
-| Whole CI run (lint, elab, test with formal beside it, mutants, coverage) on a clean clone with an empty HOME, six cores | passed in 42.7 minutes (2,560 s): lint 24 s, elab 3 s, test 1,965 s with formal beside it, mutants 110 s, coverage 453 s | at most 30 minutes on eight cores, not measured alone (KT-6), `taskset -c 2-7 .ci/run` |
+| Whole CI run (lint, elab, test with formal beside it, mutants, coverage) on a clean clone with an empty HOME, eight cores, final tree | passed in 33.2 minutes (1,993 s): lint 31 s, elab 2 s, test 1,415 s with formal beside it (1,454 s), mutants 130 s, coverage 371 s; 42.7 minutes on six cores beside the two-core run | at most 30 minutes (missed, KT-6), `.ci/run` |
 | Whole CI run on two cores, at the same time as the six-core run on the other cores | passed in 71.9 minutes (4,316 s): lint 27 s, elab 2 s, test 2,971 s with formal beside it, mutants 214 s, coverage 1,097 s | under two hours, `taskset -c 0,1 .ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
