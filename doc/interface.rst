@@ -248,10 +248,13 @@ zero during reset, in the first cycle after reset and in the cycle after any
 cycle with ``s_flush_valid``.
 
 The oldest-fault register keeps the faulting op with the smallest age. It is
-cleared when a flush removes that op or when that op commits. For a line-crossing
-access the fault of the low half is reported when the low half faults, with the
-access's own address. Otherwise the high half's fault is reported, with the
-address of its first byte, which is the start of the second line.
+cleared when a flush removes that op or when that op commits. The register does
+not keep a fault younger than the one it holds. Once the ROB has flushed the ops
+younger than a faulting op, it must allocate nothing before the cycle in which
+that op commits. For a line-crossing access the register shows the fault of a
+half that faults. The low half's fault is shown with the access's own address,
+and the high half's with the start of the second line. When both halves fault,
+either may be shown.
 
 2.6 Flush, Head Tag and Squash
 ------------------------------
@@ -737,7 +740,8 @@ has left the SQ and the SB is empty.
    FENCE       Completes after the drain
    FENCE.TSO   Completes at once; its SQ entry becomes an SB barrier in RVWMO mode
    LR          Unlock of any held line, locked read, value on the late port, reservation
-               set, lock released by the SC or after 64 cycles
+               set, lock released by the SC or 64 cycles after its locked read was
+               answered
    SC          Line write with unlock and result 0 when the reservation is valid and
                on the same line, else result 1; the reservation is cleared
    AMO         Unlock of any held line, locked read, ALU, line write with unlock, old
@@ -759,7 +763,10 @@ the locked read was answered.
 A write to the MODE register that changes the mode makes the change pending. While
 it is pending both free counts read zero. When the LQ, the SQ and the SB are all
 empty the new mode takes effect, the status field shows it, and allocation
-resumes.
+resumes. The SB counts as empty only when it holds no line and no LR lock is
+held, which is once the lock's unlock write has been answered. A change can
+therefore wait until about 70 cycles after the locked read of an LR was
+answered.
 
 7. Requests That Meet
 =====================
@@ -827,19 +834,22 @@ zero.
 A reset of the LSU forgets its L1D lock, its reservation and every request it
 has in flight, so the L1D must act as follows at an LSU reset. In every cycle in
 which ``rst`` is high, the L1D releases a lock held for the LSU and from that
-cycle on reports the invalidations it deferred for that line. A request whose
-answer would fall in a cycle with ``rst`` high is dropped: a line write is not
-performed, an uncached read does not reach the device, and data kept for an
-uncached miss is discarded. A line write answered done before reset has been
-performed, even if its late result was never sent, so an SC or AMO cut by a
-reset after its write was answered has changed memory. Committed stores still in
-the SQ or the store buffer at reset are lost.
+cycle on reports the invalidations it deferred for that line. A request not
+answered before the first cycle with ``rst`` high, or presented while ``rst`` is
+high, is dropped, whenever its answer would fall. A dropped line write is not
+performed, a dropped uncached read does not reach the device, data kept for an
+uncached miss is discarded, and a refusal of an ordered write is forgotten. A
+line write answered done before reset has been performed, even if its late
+result was never sent, so an SC or AMO cut by a reset after its write was
+answered has changed memory. Committed stores still in the SQ or the store
+buffer at reset are lost.
 
 9. Register Port
 ================
 
 The register port is an APB slave with 32-bit data and a 12-bit address, on
 ``clk`` and ``rst``. The registers are specified in the register description.
+No transfer may be in its setup or access phase in a cycle with ``rst`` high.
 
 .. table:: APB port
 

@@ -74,7 +74,10 @@ fields are listed in the following table.
 A write whose REQ differs from the mode in force sets PENDING. While PENDING is
 set, both allocation free counts read zero, so the LQ, the SQ and the store
 buffer drain. In the first cycle in which all three are empty, ACTIVE takes the
-value of REQ and PENDING clears, so allocation resumes in the next cycle. A write
+value of REQ and PENDING clears, so allocation resumes in the next cycle. The
+store buffer counts as empty only when it holds no line and no LR lock is held,
+which is once the lock's unlock write has been answered. A change can therefore
+wait until about 70 cycles after the locked read of an LR was answered. A write
 of REQ equal to the mode in force clears PENDING and cancels a pending change.
 
 3.3 FILTER
@@ -164,7 +167,7 @@ is at least two cycles after it. The counters are listed in the following table.
    ======  ================  ==================================================================
    Offset  Name              Counts
    ======  ================  ==================================================================
-   0x100   LD_COMMIT         Committed loads
+   0x100   LD_COMMIT         Committed LOAD ops, IO and faulting loads included
    0x104   REPLAY            Loads replayed
    0x108   SQUASH_UNRES      Squashes of loads that bypassed an unresolved store
    0x10C   SQUASH_EPOCH      Squashes of reordered loads whose stamp changed
@@ -186,12 +189,14 @@ is at least two cycles after it. The counters are listed in the following table.
    0x14C   CHECK_SAVED       Flagged loads whose replay the address check removed
    ======  ================  ==================================================================
 
-The LQ and SQ full counts leave out reset, the cycle after a flush and a pending
-mode change, in which the free counts read zero for other reasons.
+The LQ and SQ full counts leave out reset and the first cycle after it, a cycle
+with a flush and the cycle after it, and a pending mode change, in which
+allocation is stopped for other reasons.
 
 5. Reset
 ========
 
 During reset ``pready`` is low and no transfer is accepted. Reset returns every
-register to the value in section 2. A transfer may start with its setup cycle in
+register to the value in section 2. No transfer may be in its setup or access
+phase in a cycle with ``rst`` high. A transfer may start with its setup cycle in
 the first cycle after reset.

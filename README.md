@@ -90,8 +90,8 @@ section 8).
 | Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 170 pass, none fails | `make test` |
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
-| Replays per thousand committed loads, ISA-simulator programs with no invalidations (committed loads in parentheses) | memmove 7.2 (11,990), list_walk 5.9 (10,149), store_loop 0.0 (10,123, one replay), atomic_counter 1.6 (603, its loop bound by its atomics, known issue KW-32), producer_consumer 2.1 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196) | at most 50, `make test` (`prog_rate.*`) |
-| Replays under two-hart traffic with one invalidation per 50 cycles | 15.4% of committed loads (13.2 per thousand for an unresolved store, 141.1 for an epoch, 180.5 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
+| Replays per thousand committed loads, ISA-simulator programs with no invalidations, each page at a physical page drawn from the run's seed (committed loads in parentheses) | memmove 7.2 (11,990), list_walk 5.9 (10,149), store_loop 0.0 (10,123, one replay), atomic_counter 1.6 (603, its loop bound by its atomics, known issue KW-32), producer_consumer 2.1 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196) | at most 50, `make test` (`prog_rate.*`) |
+| Replays under two-hart traffic with one invalidation per 50 cycles, pages at physical pages drawn from the seed | 15.4% of committed loads (13.2 per thousand for an unresolved store, 141.1 for an epoch, 180.5 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
 | Replay-port use under the replay-all filter, always-hitting loads | 8,000 replay reads for 8,000 committed loads, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
 | Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 4,990 plain and 5,010 fenced runs) | `make test LITMUS=mp MODE=tso` |
 | Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW (and IRIW with agent readers) in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
