@@ -69,13 +69,15 @@ $(PNR_OUT)/signoff.pass: $(PNR_ROUTED_NET) pnr/signoff.tcl tools/pnr_wiring.tcl
 	@rm -f $@ $(PNR_OUT)/signoff.txt $(PNR_OUT)/wiring.txt
 	PNR_RESULTS=$(abspath $(PNR_RESULTS)) PNR_REPORTS=$(abspath $(PNR_REPORTS)) \
 	PNR_REPORT=$(abspath $(PNR_OUT))/signoff.txt \
-	PNR_CORNER_LIBS='WC {$(strip $(SYNTH_CELL_LIBS))} BC {$(strip $(PNR_FAST_LIBS))}' \
+	PNR_CORNER_LIBS='WC {$(strip $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))} BC {$(strip $(PNR_FAST_LIBS) $(SYNTH_MACRO_LIBS))}' \
 	  $(PNR_ROUTER) -exit -no_init pnr/signoff.tcl > $(PNR_OUT)/signoff.log 2>&1 \
 	  || { tail -40 $(PNR_OUT)/signoff.log; exit 1; }
 	PNR_LAYOUT=$(abspath $(PNR_RESULTS))/6_final.odb PNR_WIRING=$(abspath $(PNR_OUT))/wiring.txt \
 	  $(PNR_ROUTER) -exit -no_init tools/pnr_wiring.tcl > $(PNR_OUT)/wiring.log 2>&1 || { tail -40 $(PNR_OUT)/wiring.log; exit 1; }
 	@touch $@
 
+# The platform has one Liberty view of the RAM macro (typical, 0.7 V, 25 C),
+# so both corners read it, as the flow's own corners do.
 PNR_FAST_LIBS    := $(subst _SS_,_FF_,$(SYNTH_CELL_LIBS))
 
 # ----------------------------------------------------------------------------
