@@ -21,6 +21,14 @@ proc fail {reason} {
     set ::failed 1
 }
 
+proc finish {} {
+    set out [open $::report w]
+    puts $out [join $::lines "\n"]
+    close $out
+    puts [join $::lines "\n"]
+    exit $::failed
+}
+
 foreach file [list $results/6_final.odb $results/6_final.sdc $results/6_final.spef \
                   $reports/5_route_drc.rpt] {
     if {![file exists $file]} {
@@ -45,6 +53,84 @@ set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
 set block [ord::get_db_block]
+
+# ----------------------------------------------------------------------------
+# Liberty cell of every master at each corner
+# ----------------------------------------------------------------------------
+# The timer leaves every path through an instance without a Liberty cell
+# untimed, and says nothing. Only a master with power and ground pins alone
+# (fill, tap and decap cells) may lack one, because it has no arc to time.
+proc physical_only {master} {
+    foreach term [$master getMTerms] {
+        if {[$term getSigType] ni {POWER GROUND}} {
+            return 0
+        }
+    }
+    return 1
+}
+
+set corner_libs [dict create]
+dict for {corner files} $::env(PNR_CORNER_LIBS) {
+    set paths [lmap file $files {file normalize $file}]
+    dict set corner_libs $corner {}
+    foreach lib [get_libs *] {
+        if {[file normalize [get_property $lib filename]] in $paths} {
+            dict lappend corner_libs $corner $lib
+        }
+    }
+}
+
+set masters     [dict create]
+set master_uses [dict create]
+foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set name   [$master getName]
+    if {![dict exists $masters $name]} {
+        dict set masters $name $master
+    }
+    dict lappend master_uses $name [$inst getName]
+}
+
+set physical_cells 0
+set unmapped       0
+foreach name [lsort [dict keys $masters]] {
+    set uses [dict get $master_uses $name]
+    if {[physical_only [dict get $masters $name]]} {
+        incr physical_cells [llength $uses]
+        continue
+    }
+    set missing {}
+    foreach corner $corners {
+        set found 0
+        foreach lib [dict get $corner_libs $corner] {
+            if {[$lib find_liberty_cell $name] ne "NULL"} {
+                set found 1
+                break
+            }
+        }
+        if {!$found} {
+            lappend missing $corner
+        }
+    }
+    if {[llength $missing] == 0} {
+        continue
+    }
+    incr unmapped
+    foreach inst [lrange $uses 0 9] {
+        puts "signoff: instance $inst has master $name, with no Liberty cell at [join $missing { and }]"
+    }
+    if {[llength $uses] > 10} {
+        puts "signoff: [expr {[llength $uses] - 10}] more instances of master $name"
+    }
+    fail "no Liberty cell for $name at [join $missing { and }] ([llength $uses] instances, [lindex $uses 0] first)"
+}
+note "Cells without signal pins" $physical_cells
+note "Masters without Liberty cells" $unmapped
+
+# Timing figures would leave out every path through such a cell
+if {$unmapped != 0} {
+    finish
+}
 
 # ----------------------------------------------------------------------------
 # Cells and area, without fill, taps and decaps
@@ -333,11 +419,4 @@ report_checks -path_delay min -corner [lindex $corners end] -to [all_outputs]
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
-set out [open $report w]
-puts $out [join $lines "\n"]
-close $out
-puts [join $lines "\n"]
-
-if {$failed} {
-    exit 1
-}
+finish
