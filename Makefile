@@ -202,11 +202,15 @@ regress:
 	 echo "Summary: $$pass passed, $$fail failed"; \
 	 test $$fail -eq 0
 
-# Judge a finished run: exit status, a PASS line, and the known-issues list
+# Judge a finished run: exit status, a PASS line, and the failing-test table.
+# A run is known only where a KT row of that table opens its second cell with
+# the run's id, so a mention in the text or among the weaknesses never counts.
+KNOWN_RUNS = awk 'row && $$1 == "-" { print $$2 } { row = ($$1 == "*" && $$2 == "-" && $$3 ~ /^KT-[0-9]+$$/) }' $(KNOWN)
+
 define judge
 	st=FAIL; \
 	if [ $$rc -eq 0 ] && grep -q '^PASS' $(1).log; then st=PASS; fi; \
-	if [ $$st = FAIL ] && grep -q '``$(2)``' $(KNOWN); then st=KNOWN; fi; \
+	if [ $$st = FAIL ] && $(KNOWN_RUNS) | grep -qxF '``$(2)``'; then st=KNOWN; fi; \
 	echo "$$st $(2)" > $(1).result
 endef
 

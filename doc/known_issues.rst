@@ -6,9 +6,11 @@ Known Issues
 =======
 
 Each line names a test that fails, a target that is missed or a weakness, with
-the reason. A test named here in double back-quotes (named as
-``top.<test>.<mode>.<seed>``) does not fail the regression. Every feature of the
-requirements is built, and no run shows data corruption or a hang.
+the reason. A run that fails is reported as known, and does not fail the
+regression, only when its id in double back-quotes
+(``top.<test>.<mode>.<seed>``) opens the second cell of a KT row of the table
+in section 1.1. Every feature of the requirements is built, and no run shows
+data corruption or a hang.
 
 1.1 Failing Tests and Missed Targets
 ------------------------------------
