@@ -11,6 +11,10 @@ COV_BIN    := $(COV_DIR)/obj/Vtb
 COV_VLT    := dv/coverage/coverage.vlt
 COV_EXCL   := dv/coverage/exclusions.txt
 COV_KNOWN  := doc/known_issues.rst
+
+# A miss is known only when the second cell of a KT row of the failing-test
+# table names it
+COV_KNOWN_ROWS = awk 'row && $$1 == "-" { print } { row = ($$1 == "*" && $$2 == "-" && $$3 ~ /^KT-[0-9]+$$/) }' $(COV_KNOWN)
 COV_TARGET := 90
 
 # Regression's top-level tests as name.mode.seed. The random start state is
@@ -100,7 +104,7 @@ coverage: $(COV_BIN) $(COV_BIN_WRAP)
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)
 	@rc=0; python3 dv/coverage/cov_summary.py $(COV_DIR)/merged.dat --files 'rtl/*.v' \
 	   --exclude $(COV_EXCL) --target $(COV_TARGET) --missed $(COV_DIR)/missed.txt || rc=$$?; \
-	 if [ $$rc -eq 2 ] && grep -q 'coverage below $(COV_TARGET)%' $(COV_KNOWN); then \
+	 if [ $$rc -eq 2 ] && $(COV_KNOWN_ROWS) | grep -q 'coverage below $(COV_TARGET)%'; then \
 	   echo "coverage: below $(COV_TARGET)%, listed in $(COV_KNOWN)"; \
 	 elif [ $$rc -ne 0 ]; then \
 	   echo "coverage: FAIL"; exit 1; \
