@@ -580,6 +580,12 @@ module nb_lsu_head_ops #(
     // ========================================================================
     // Outputs
     // ========================================================================
+    // A faulting LR or IO load is commit-ready before the unit starts on it,
+    // so the ROB can commit it in the start cycle. The done mark is given only
+    // while the LQ head still holds the op, because after that commit the
+    // head is a younger entry that has not executed.
+    wire op_at_head = lq_hd_valid && (lq_hd_tag == tag_reg);
+
     assign wr_send           = (ws_reg == WS_SEND) && wr_allow;
     assign wr_pending        = (ws_reg == WS_SEND);
     assign wr_line           = wr_line_reg;
@@ -588,7 +594,7 @@ module nb_lsu_head_ops #(
     assign wr_mask           = wr_mask_reg;
     assign wr_ordered        = wr_ordered_reg;
 
-    assign hop_done          = (state_reg == HS_RESULT) || (state_reg == HS_DONE);
+    assign hop_done          = ((state_reg == HS_RESULT) || (state_reg == HS_DONE)) && op_at_head;
     assign hop_rd_valid      = rd_valid_reg;
     assign hop_rd_addr       = pa_reg;
     assign hop_rd_kind       = rd_kind_reg;

@@ -25,7 +25,11 @@ module nb_lsu_load_queue_chk #(
     input logic [  LQ_PTR_W-1:0] ord_ptr_reg,
     input logic                  recover,
     input logic [  LQ_DEPTH-1:0] remove,
-    input logic [  LQ_DEPTH-1:0] commit_hit
+    input logic [  LQ_DEPTH-1:0] commit_hit,
+    input logic                  hd_valid,
+    input logic                  hd_wait,
+    input logic                  hd_fault,
+    input logic                  hop_done
 );
 
     localparam logic [1:0] EXE_WOKEN = 2'd2;
@@ -120,6 +124,10 @@ module nb_lsu_load_queue_chk #(
     a_sq_head_step :
     assert property (@(posedge clk) disable iff (rst) sq_step_ok);
 
+    // head-op completion only for an op the head-op unit can run
+    a_hop_head :
+    assert property (@(posedge clk) disable iff (rst) hop_done |-> hd_valid && (hd_wait || hd_fault));
+
     // done entries stay done until committed or flushed
     for (genvar g = 0; g < LQ_DEPTH; g++) begin : g_entry
         a_done_kept :
@@ -148,5 +156,9 @@ bind nb_lsu_load_queue nb_lsu_load_queue_chk #(
     .ord_ptr_reg(u_order.ord_ptr_reg),
     .recover    (u_order.recover_reg),
     .remove     (u_entries.remove),
-    .commit_hit (u_entries.commit_hit)
+    .commit_hit (u_entries.commit_hit),
+    .hd_valid   (hd_valid),
+    .hd_wait    (hd_wait),
+    .hd_fault   (hd_fault),
+    .hop_done   (hop_done)
 );
