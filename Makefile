@@ -57,6 +57,11 @@ TOP_OPEN_TESTS :=
 # One store and load pair with a true dependence repeated, against the store-set predictor
 TOP_TESTS  += pred_repeat.rvwmo.181 pred_repeat.tso.182
 
+# Load order behind an IO load under no-recent-miss, and the hold after a squash past a younger
+# branch flush
+TOP_TESTS  += io_fill_epoch.rvwmo.231 io_fill_epoch.tso.232 squash_hold.rvwmo.233 \
+              squash_hold.tso.234
+
 # Program traces through the LSU, then the replay-rate target on each program
 PROG_TESTS := memmove.rvwmo.103 memmove.tso.104 list_walk.rvwmo.105 list_walk.tso.106 \
               store_loop.rvwmo.107 store_loop.tso.108 atomic_counter.rvwmo.109 \

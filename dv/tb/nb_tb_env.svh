@@ -18,6 +18,7 @@ class nb_tb_env;
   nb_tb_l1d         l1d;
   nb_tb_rob         rob;
   nb_tb_apb         apb;
+  nb_tb_squash_hold hold;
 
   longint           cycle;
   longint           last_activity;
@@ -126,7 +127,10 @@ class nb_tb_env;
       reset_before = 1'b0;
       tlb.sample();
       l1d.sample(cycle);
-      if (traffic) rob.sample(cycle);
+      if (traffic) begin
+        rob.sample(cycle);
+        check_hold(cycle);
+      end
       if (vif.m_l1wr_req_valid || vif.m_l1rp_req_valid || vif.m_l1ld0_req_valid ||
           vif.m_l1ld1_req_valid || vif.m_late_valid)
         last_activity = cycle;
@@ -138,6 +142,12 @@ class nb_tb_env;
       end
     end
   endtask
+
+  // One hold check per ROB model, made when the model is first seen
+  function void check_hold(longint cycle);
+    if (hold == null || hold.rob != rob) hold = new(vif, rob);
+    hold.sample(cycle);
+  endfunction
 
   task reset_for(int cycles);
     reset_request = cycles;
@@ -225,6 +235,9 @@ class nb_tb_env;
              rob.branch_flushes + rob.wrong_path_flushes, rob.wrong_path_flushes,
              rob.squash_flushes, rob.traps, rob.split_traps);
     $display("stats: %0d cancels, %0d late results", rob.cancels, rob.late_values);
+    if (hold != null)
+      $display("stats: %0d squash holds watched, %0d ended by a flush, %0d with no younger op left",
+               hold.holds, hold.ended_by_flush, hold.ended_empty);
     $display("stats: L1D %0d load reads (%0d hits), %0d replay reads, %0d line writes, %0d refused",
              l1d.load_reads, l1d.load_hits, l1d.replay_reads, l1d.line_writes, l1d.refusals);
     $display("stats: L1D %0d invalidations, %0d fills; DTLB %0d requests, %0d misses, %0d walks, %0d faults",

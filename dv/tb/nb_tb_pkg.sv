@@ -69,6 +69,7 @@ package nb_tb_pkg;
   `include "nb_tb_tlb.svh"
   `include "nb_tb_l1d.svh"
   `include "nb_tb_rob.svh"
+  `include "nb_tb_hold.svh"
   `include "nb_tb_apb.svh"
   `include "nb_tb_env.svh"
   `include "nb_tb_coherence.svh"

@@ -390,7 +390,10 @@ class nb_tb_system;
         if (in_reset[h]) continue;
         env.tlb.sample();
         env.l1d.sample(cycle);
-        if (traffic && !paused[h]) env.rob.sample(cycle);
+        if (traffic && !paused[h]) begin
+          env.rob.sample(cycle);
+          env.check_hold(cycle);
+        end
         watches[h].sample(cycle);
         if (vif.m_l1wr_req_valid || vif.m_l1rp_req_valid || vif.m_l1ld0_req_valid ||
             vif.m_l1ld1_req_valid || vif.m_late_valid)
