@@ -25,7 +25,7 @@ The registers are listed in the following table.
    ======  ==============  ======  ==========  ============================================
    Offset  Name            Access  Reset       Description
    ======  ==============  ======  ==========  ============================================
-   0x000   ID              RO      0x4E420102  Block identifier
+   0x000   ID              RO      0x4E420103  Block identifier
    0x004   MODE            RW      0x00000000  Requested mode, mode in force, pending flag
    0x008   FILTER          RW      0x00000000  Replay filter and address check enable
    0x00C   PRED_CTRL       RW      0x00000001  Dependence predictor enable
@@ -53,7 +53,7 @@ the following table.
    7:0    MINOR    RO      0x02    Minor version
    =====  =======  ======  ======  ==========================================================
 
-The reset value 0x4E420102 reads as release 1.2.
+The reset value 0x4E420103 reads as release 1.3.
 
 3.2 MODE
 --------

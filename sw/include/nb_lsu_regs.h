@@ -19,7 +19,7 @@
 // ----------------------------------------------------------------------------
 // ID
 // ----------------------------------------------------------------------------
-#define NB_LSU_ID_VALUE             0x4E420102u
+#define NB_LSU_ID_VALUE             0x4E420103u
 #define NB_LSU_ID_BLOCK_SHIFT       16u
 #define NB_LSU_ID_BLOCK_MASK        0xFFFF0000u
 #define NB_LSU_ID_MAJOR_SHIFT       8u
