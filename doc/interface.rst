@@ -462,10 +462,11 @@ stamp per line touched (the value of the snoop epoch bucket of that line), a fil
 stamp (the fill epoch) and a replay stamp (the replay epoch). The snoop epoch is
 kept in 64 buckets, one for each line of the 4 KiB page, and the bucket of a line
 is its address bits 11:6. Each invalidation increments the bucket of its line,
-each fill increments the fill epoch, and each replay read taken at compare
-increments the replay epoch. A load completing in the other pipe in the same cycle
-counts as executed. LR, SC, AMO, FENCE, FENCE.TSO and IO loads count as not
-executed until they complete at the head.
+each cycle with a fill or with an uncached read answered hit increments the fill
+epoch once, and each replay read taken at compare increments the replay epoch. A
+load completing in the other pipe in the same cycle counts as executed. LR, SC,
+AMO, FENCE, FENCE.TSO and IO loads count as not executed until they complete at
+the head.
 
 Loads are then checked in program order. The filter is applied at the check,
 after every older load has passed it, and a load counts as reordered also when

@@ -1149,11 +1149,13 @@ module nb_lsu_fv_replay #(
             assert (!u_replay.late_valid_reg ||
                     (parked && !u_replay.wait_flush_reg && (chk_off < used) && done[chk_idx_now] &&
                      (u_replay.late_tag_reg == base_tag + TAG_W'(chk_off)) &&
+                     (u_replay.younger_tag_reg == u_replay.late_tag_reg + 8'd1) &&
                      got_lo[chk_idx_now] && (!split[chk_idx_now] || got_hi[chk_idx_now])));
 
             // after the squash only its flush or an empty queue moves on
             assert (!u_replay.wait_flush_reg ||
-                    (parked && squash_pending && (squash_offset + 3'd1 == chk_off)));
+                    (parked && squash_pending && (squash_offset + 3'd1 == chk_off) &&
+                     (u_replay.younger_tag_reg == squash_pending_tag + 8'd1)));
         end
     end
 

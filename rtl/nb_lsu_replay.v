@@ -157,6 +157,7 @@ module nb_lsu_replay #(
     localparam SSIT_W = `NB_SSIT_IDX_W;
 
     localparam [LQ_IDX_W:0] LQ_SIZE = LQ_DEPTH[LQ_IDX_W:0];
+    localparam [TAG_W-1:0] TAG_ONE = 1;
 
     // Load fields carried from the read pointer to the compare stage
     localparam F_UNRES_SSIT = 0;
@@ -227,6 +228,7 @@ module nb_lsu_replay #(
     wire                rpl_issue;
     wire                rpl_taken;
     wire                rpl_pending;
+    wire                fill_event;
     wire                live;
 
     // Nothing is requested, accepted or reported while in reset
@@ -235,42 +237,42 @@ module nb_lsu_replay #(
     nb_lsu_replay_filter #(
         .EPOCH_W(EPOCH_W)
     ) u_filter (
-        .clk            (clk),
-        .rst            (rst),
-        .filter         (filter),
-        .achk_en        (achk_en),
-        .s_ev_inv_valid (s_ev_inv_valid),
-        .s_ev_inv_line  (s_ev_inv_line),
-        .s_ev_fill_valid(s_ev_fill_valid),
-        .rpl_taken      (rpl_taken),
-        .rpl_pending    (rpl_pending),
-        .snoop_epochs   (snoop_epochs),
-        .fill_epoch     (fill_epoch),
-        .rpl_epoch      (rpl_epoch),
-        .snoop_wrap     (snoop_wrap),
-        .fill_wrap      (fill_wrap),
-        .rpl_wrap       (rpl_wrap),
-        .any_wrap       (any_wrap),
-        .inv_bucket     (inv_bucket),
-        .win_reord      (win_reord),
-        .win_unres      (win_unres),
-        .win_wrapped    (win_wrapped),
-        .win_split      (win_split),
-        .win_snoop0     (win_snoop0),
-        .win_snoop1     (win_snoop1),
-        .win_bucket0    (win_bucket0),
-        .win_bucket1    (win_bucket1),
-        .win_fill       (win_fill),
-        .win_rpl        (win_rpl),
-        .chk_valid      (chk_valid),
-        .chk_hit        (chk_hit),
-        .snoop_changed  (snoop_changed),
-        .fill_changed   (fill_changed),
-        .older_replayed (older_replayed),
-        .need_replay    (need_replay),
-        .undecided      (undecided),
-        .first_unres    (first_unres),
-        .check_saved    (check_saved)
+        .clk           (clk),
+        .rst           (rst),
+        .filter        (filter),
+        .achk_en       (achk_en),
+        .s_ev_inv_valid(s_ev_inv_valid),
+        .s_ev_inv_line (s_ev_inv_line),
+        .fill_event    (fill_event),
+        .rpl_taken     (rpl_taken),
+        .rpl_pending   (rpl_pending),
+        .snoop_epochs  (snoop_epochs),
+        .fill_epoch    (fill_epoch),
+        .rpl_epoch     (rpl_epoch),
+        .snoop_wrap    (snoop_wrap),
+        .fill_wrap     (fill_wrap),
+        .rpl_wrap      (rpl_wrap),
+        .any_wrap      (any_wrap),
+        .inv_bucket    (inv_bucket),
+        .win_reord     (win_reord),
+        .win_unres     (win_unres),
+        .win_wrapped   (win_wrapped),
+        .win_split     (win_split),
+        .win_snoop0    (win_snoop0),
+        .win_snoop1    (win_snoop1),
+        .win_bucket0   (win_bucket0),
+        .win_bucket1   (win_bucket1),
+        .win_fill      (win_fill),
+        .win_rpl       (win_rpl),
+        .chk_valid     (chk_valid),
+        .chk_hit       (chk_hit),
+        .snoop_changed (snoop_changed),
+        .fill_changed  (fill_changed),
+        .older_replayed(older_replayed),
+        .need_replay   (need_replay),
+        .undecided     (undecided),
+        .first_unres   (first_unres),
+        .check_saved   (check_saved)
     );
 
     // ========================================================================
@@ -399,8 +401,11 @@ module nb_lsu_replay #(
     reg [       SSIT_W-1:0] late_unres_ssit_reg;
 
     reg                     wait_flush_reg;
+    reg [        TAG_W-1:0] younger_tag_reg;
     reg                     own1_hop_reg;
     reg                     own2_hop_reg;
+    reg                     own1_io_reg;
+    reg                     own2_io_reg;
     reg                     hop_ready_reg;
 
     // ========================================================================
@@ -539,7 +544,7 @@ module nb_lsu_replay #(
         det_unres_ssit
     };
     assign r0_chg = chg_update({r0_older, fill_changed, snoop_changed}, r0_info,
-                               s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
+                               s_ev_inv_valid, inv_bucket, fill_event, rpl_taken);
 
     // ========================================================================
     // Compare stage
@@ -622,11 +627,13 @@ module nb_lsu_replay #(
     wire late_live;
     wire squash_fire;
     wire hold_removed;
+    wire younger_removed;
 
-    assign late_removed = removed_by_flush(late_tag_reg, flush_valid, head_tag, flush_age);
-    assign late_live    = late_valid_reg && !late_removed;
-    assign squash_fire  = live && late_live && !hop_late_valid;
-    assign hold_removed = removed_by_flush(hold_tag_reg, flush_valid, head_tag, flush_age);
+    assign late_removed    = removed_by_flush(late_tag_reg, flush_valid, head_tag, flush_age);
+    assign late_live       = late_valid_reg && !late_removed;
+    assign squash_fire     = live && late_live && !hop_late_valid;
+    assign hold_removed    = removed_by_flush(hold_tag_reg, flush_valid, head_tag, flush_age);
+    assign younger_removed = removed_by_flush(younger_tag_reg, flush_valid, head_tag, flush_age);
 
     // ========================================================================
     // Pass count
@@ -722,11 +729,15 @@ module nb_lsu_replay #(
             wait_flush_reg <= 1'b0;
             own1_hop_reg   <= 1'b0;
             own2_hop_reg   <= 1'b0;
+            own1_io_reg    <= 1'b0;
+            own2_io_reg    <= 1'b0;
             hop_ready_reg  <= 1'b0;
         end else begin
             hop_ready_reg <= 1'b1;
             own1_hop_reg  <= hop_take;
             own2_hop_reg  <= own1_hop_reg;
+            own1_io_reg   <= hop_take && (hop_rd_kind == `NB_RKIND_UNCACHED);
+            own2_io_reg   <= own1_io_reg;
 
             // request stage
             if (kill || rq_removed) begin
@@ -764,9 +775,11 @@ module nb_lsu_replay #(
                 late_valid_reg <= 1'b0;
             end
 
-            // wait for the flush of younger entries after a squash
+            // Wait after a squash for a flush that removes every younger
+            // entry. A younger branch flush keeps some of them, so it does
+            // not end the wait.
             if (wait_flush_reg) begin
-                if (flush_valid || (lq_tail_ptr == chk_ptr)) begin
+                if (younger_removed || (lq_tail_ptr == chk_ptr)) begin
                     wait_flush_reg <= 1'b0;
                 end
             end else if (squash_fire) begin
@@ -797,8 +810,7 @@ module nb_lsu_replay #(
             rq_info_reg <= r0_info;
             rq_chg_reg  <= r0_chg;
         end else begin
-            rq_chg_reg <= chg_update(rq_chg_reg, rq_info_reg,
-                                     s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
+            rq_chg_reg <= chg_update(rq_chg_reg, rq_info_reg, s_ev_inv_valid, inv_bucket, fill_event, rpl_taken);
         end
 
         // store buffer bytes and premature value
@@ -806,13 +818,13 @@ module nb_lsu_replay #(
         s1_last_reg    <= rq_last_reg;
         s1_info_reg    <= rq_info_reg;
         s1_chg_reg     <= chg_update(rq_chg_reg, rq_info_reg,
-                                     s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
+                                     s_ev_inv_valid, inv_bucket, fill_event, rpl_taken);
 
         s2_read_reg    <= s1_read_reg;
         s2_last_reg    <= s1_last_reg;
         s2_info_reg    <= s1_info_reg;
         s2_chg_reg     <= chg_update(s1_chg_reg, s1_info_reg,
-                                     s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
+                                     s_ev_inv_valid, inv_bucket, fill_event, rpl_taken);
         s2_sb_data_reg <= sbr_data;
         s2_sb_mask_reg <= sbr_mask;
         s2_prem_reg    <= val_rd_data;
@@ -836,7 +848,7 @@ module nb_lsu_replay #(
         s3_read_reg <= s2_read_reg;
         s3_info_reg <= s2_info_reg;
         s3_chg_reg  <= chg_update(s2_chg_reg, s2_info_reg,
-                                  s_ev_inv_valid, inv_bucket, s_ev_fill_valid, rpl_taken);
+                                  s_ev_inv_valid, inv_bucket, fill_event, rpl_taken);
         s3_hit_reg  <= s2_hit;
         s3_miss_reg <= s2_miss;
         s3_mshr_reg <= m_rp_resp_mshr;
@@ -852,6 +864,7 @@ module nb_lsu_replay #(
         // mismatch result
         if (s3_mismatch) begin
             late_tag_reg        <= s3_info_reg[F_TAG+:TAG_W];
+            younger_tag_reg     <= s3_info_reg[F_TAG+:TAG_W] + TAG_ONE;
             late_data_reg       <= replay_value;
             late_unres_reg      <= s3_unres;
             late_epoch_reg      <= epoch_cause;
@@ -896,6 +909,11 @@ module nb_lsu_replay #(
     assign hop_resp_code       = m_rp_resp_code;
     assign hop_resp_mshr       = m_rp_resp_mshr;
     assign hop_resp_data       = m_rp_resp_data;
+
+    // An uncached read answered hit brings data in from outside without a
+    // fill, so the fill epoch and the loads in flight count it as one.
+    assign fill_event          = s_ev_fill_valid ||
+                                 (hop_resp_valid && own2_io_reg && (m_rp_resp_code == `NB_RESP_HIT));
 
     // late result, head-op results first
     assign m_late_valid        = live && (hop_late_valid || late_live);

@@ -16,7 +16,7 @@ module nb_lsu_replay_filter #(
     // L1D events and own replay reads
     input wire                  s_ev_inv_valid,
     input wire [`NB_LINE_W-1:0] s_ev_inv_line,
-    input wire                  s_ev_fill_valid,
+    input wire                  fill_event,
     input wire                  rpl_taken,
     input wire                  rpl_pending,
 
@@ -109,7 +109,7 @@ module nb_lsu_replay_filter #(
             fill_epoch_reg <= {EPOCH_W{1'b0}};
             rpl_epoch_reg  <= {EPOCH_W{1'b0}};
         end else begin
-            if (s_ev_fill_valid) begin
+            if (fill_event) begin
                 fill_epoch_reg <= fill_epoch_reg + EPOCH_ONE;
             end
             if (rpl_taken) begin
@@ -119,7 +119,7 @@ module nb_lsu_replay_filter #(
     end
 
     // A wrap pulses in the cycle of the increment that returns the counter to zero
-    assign fill_wrap = live && s_ev_fill_valid && (fill_epoch_reg == EPOCH_LAST);
+    assign fill_wrap = live && fill_event && (fill_epoch_reg == EPOCH_LAST);
     assign rpl_wrap  = rpl_taken && (rpl_epoch_reg == EPOCH_LAST);
     assign any_wrap  = (|snoop_wrap) || fill_wrap || rpl_wrap;
 

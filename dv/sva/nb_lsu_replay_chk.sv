@@ -4,7 +4,8 @@
 
 module nb_lsu_replay_chk #(
     parameter LQ_DEPTH = 96,
-    parameter LQ_PTR_W = 8
+    parameter LQ_PTR_W = 8,
+    parameter EPOCH_W  = 8
 ) (
     input logic                clk,
     input logic                rst,
@@ -24,6 +25,9 @@ module nb_lsu_replay_chk #(
     input logic [         2:0] commit_n,
     input logic [         2:0] ready_n,
     input logic                flush_valid,
+    input logic [         7:0] flush_tag,
+    input logic [         7:0] head_tag,
+    input logic [ EPOCH_W-1:0] fill_epoch,
     input logic                m_rp_req_valid,
     input logic [        47:0] m_rp_req_addr,
     input logic [         1:0] m_rp_req_kind,
@@ -31,6 +35,8 @@ module nb_lsu_replay_chk #(
     input logic                hop_rd_ready,
     input logic [        47:0] hop_rd_addr,
     input logic [         1:0] hop_rd_kind,
+    input logic                m_rp_resp_valid,
+    input logic [         1:0] m_rp_resp_code,
     input logic                hop_late_valid,
     input logic [         7:0] hop_late_tag,
     input logic [        63:0] hop_late_data,
@@ -125,6 +131,24 @@ module nb_lsu_replay_chk #(
     a_ready_low_in_reset :
     assert property (@(posedge clk) $past(rst) |-> !hop_rd_ready);
 
+    // An uncached read answered hit brings data in without a fill, so it
+    // must move the fill epoch like one
+    logic [1:0] io_read_sent;
+    logic       io_hit;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            io_read_sent <= 2'b00;
+        end else begin
+            io_read_sent <= {io_read_sent[0], hop_rd_valid && hop_rd_ready && (hop_rd_kind == 2'd1)};
+        end
+    end
+
+    assign io_hit = io_read_sent[1] && m_rp_resp_valid && (m_rp_resp_code == 2'd0);
+
+    a_io_hit_counts_as_fill :
+    assert property (@(posedge clk) disable iff (rst) io_hit |=> fill_epoch != $past(fill_epoch));
+
     // ========================================================================
     // Late result and squash
     // ========================================================================
@@ -142,6 +166,29 @@ module nb_lsu_replay_chk #(
     assert property (@(posedge clk) disable iff (rst) train_valid |-> m_squash_valid);
     a_squash_passes_next :
     assert property (@(posedge clk) disable iff (rst) m_squash_valid |-> (pass_count == 3'd1));
+
+    // After a squash nothing is read or passed until a flush removes every
+    // younger entry or none is left. A younger branch flush keeps the hold.
+    logic       squash_hold;
+    logic [7:0] squash_next_tag;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            squash_hold <= 1'b0;
+        end else if (squash_hold) begin
+            if ((flush_valid && (8'(flush_tag - head_tag) <= 8'(squash_next_tag - head_tag))) ||
+                (lq_tail_ptr == chk_ptr)) begin
+                squash_hold <= 1'b0;
+            end
+        end else if (m_squash_valid) begin
+            squash_hold     <= 1'b1;
+            squash_next_tag <= m_squash_tag + 8'd1;
+        end
+    end
+
+    a_squash_hold :
+    assert property (@(posedge clk) disable iff (rst) squash_hold |-> !rpl_issue && (pass_count == 3'd0));
+
     a_outputs_known :
     assert property (@(posedge clk) disable iff (rst) !$isunknown(
         {m_rp_req_valid, m_late_valid, m_squash_valid, train_valid, rpl_ptr, chk_ptr, pass_count, ready_n}
@@ -151,7 +198,8 @@ endmodule
 
 bind nb_lsu_replay nb_lsu_replay_chk #(
     .LQ_DEPTH(LQ_DEPTH),
-    .LQ_PTR_W(LQ_PTR_W)
+    .LQ_PTR_W(LQ_PTR_W),
+    .EPOCH_W (EPOCH_W)
 ) u_replay_chk (
     .clk            (clk),
     .rst            (rst),
@@ -171,6 +219,9 @@ bind nb_lsu_replay nb_lsu_replay_chk #(
     .commit_n       (commit_n),
     .ready_n        (ready_n),
     .flush_valid    (flush_valid),
+    .flush_tag      (flush_tag),
+    .head_tag       (head_tag),
+    .fill_epoch     (fill_epoch),
     .m_rp_req_valid (m_rp_req_valid),
     .m_rp_req_addr  (m_rp_req_addr),
     .m_rp_req_kind  (m_rp_req_kind),
@@ -178,6 +229,8 @@ bind nb_lsu_replay nb_lsu_replay_chk #(
     .hop_rd_ready   (hop_rd_ready),
     .hop_rd_addr    (hop_rd_addr),
     .hop_rd_kind    (hop_rd_kind),
+    .m_rp_resp_valid(m_rp_resp_valid),
+    .m_rp_resp_code (m_rp_resp_code),
     .hop_late_valid (hop_late_valid),
     .hop_late_tag   (hop_late_tag),
     .hop_late_data  (hop_late_data),

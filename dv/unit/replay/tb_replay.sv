@@ -663,6 +663,7 @@ module tb_replay;
         bit           valid;
         bit           mine;
         bit           hop;
+        bit           uncached;
         int           id;
         int           half;
         logic [1:0]   code;
@@ -711,6 +712,7 @@ module tb_replay;
 
     // squash handling by the ROB model
     bit            tb_wait;
+    logic  [  7:0] wait_tag;
     int            sq_flush_at;
     logic  [  7:0] sq_flush_tag;
     bit            sq_flush_pending;
@@ -749,6 +751,7 @@ module tb_replay;
     // ------------------------------------------------------------------------
     bit samp_mine_req;
     bit samp_taken;
+    bit samp_fill;
     bit samp_val_rd_en;
     int samp_val_rd_idx;
 
@@ -825,7 +828,12 @@ module tb_replay;
             wrap_exp[b] = s_ev_inv_valid && (inv_bucket == b) && (m_snoop[b] == {EW{1'b1}});
             if (snoop_wrap[b] !== wrap_exp[b]) fail($sformatf("snoop wrap %0d", b));
         end
-        fill_wrap_exp = s_ev_fill_valid && (m_fill == {EW{1'b1}});
+        // an uncached read answered hit counts as a fill
+        begin
+            resp_t r = resp_pipe[cyc%4];
+            samp_fill = s_ev_fill_valid || (r.valid && r.hop && r.uncached && r.code == `NB_RESP_HIT);
+        end
+        fill_wrap_exp = samp_fill && (m_fill == {EW{1'b1}});
         rpl_wrap_exp  = samp_taken && (m_rpl == {EW{1'b1}});
         if (fill_epoch !== m_fill) fail("fill epoch");
         if (rpl_epoch !== m_rpl) fail("replay epoch");
@@ -910,6 +918,7 @@ module tb_replay;
                 r.valid = 1'b1;
                 r.mine  = 1'b1;
                 r.hop   = 1'b0;
+                r.uncached = 1'b0;
                 r.void_ = 1'b0;
                 r.id    = id;
                 r.half  = hi;
@@ -948,6 +957,7 @@ module tb_replay;
             r.valid              = 1'b1;
             r.mine               = 1'b0;
             r.hop                = 1'b1;
+            r.uncached           = (hop_rd_kind == `NB_RKIND_UNCACHED);
             r.void_              = 1'b0;
             r.id                 = -1;
             r.half               = 0;
@@ -1138,10 +1148,11 @@ module tb_replay;
             prev_pos[w]     = lq_sq_flat(e_sq_pos[i]);
         end
 
-        // the squash flush wait ends with the flush cycle
-        if (tb_wait && flush_valid) tb_wait = 1'b0;
+        // the squash flush wait ends with a flush of every younger entry
+        if (tb_wait && flush_valid && (8'(flush_tag - head_tag) <= 8'(wait_tag - head_tag))) tb_wait = 1'b0;
         if (m_squash_valid && !flush_valid) begin
-            tb_wait = (lq_count() > depth_chk + 1);
+            tb_wait  = (lq_count() > depth_chk + 1);
+            wait_tag = m_squash_tag + 8'd1;
         end
     endtask
 
@@ -1162,7 +1173,7 @@ module tb_replay;
             if (m_snoop[inv_b] == {EW{1'b1}}) wrapped_now = 1'b1;
             m_snoop[inv_b] = m_snoop[inv_b] + 1'b1;
         end
-        if (s_ev_fill_valid) begin
+        if (samp_fill) begin
             if (m_fill == {EW{1'b1}}) wrapped_now = 1'b1;
             m_fill = m_fill + 1'b1;
         end
