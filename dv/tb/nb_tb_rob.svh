@@ -24,6 +24,9 @@ class nb_tb_inst;
   bit        fault_seen;
   bit        squashed;
   bit        wrong_path;
+  bit        at_head;
+  longint    head_at;
+  bit        counted;
 endclass
 
 class nb_tb_rob;
@@ -336,6 +339,9 @@ class nb_tb_rob;
     if (!inst.has_late)
       nb_tb_fail($sformatf("squash of %s before its late result", inst.op.describe()));
     if (inst.squashed) nb_tb_fail($sformatf("second squash of %s", inst.op.describe()));
+    if (inst.counted)
+      nb_tb_fail($sformatf("cycle %0d: squash of %s, which a commit-ready count covered before",
+                           cycle, inst.op.describe()));
     if (squash_inst != null && position(squash_inst.tag) < at)
       nb_tb_fail($sformatf("squash of %s, younger than squashed %s", inst.op.describe(),
                            squash_inst.op.describe()));
@@ -475,6 +481,63 @@ class nb_tb_rob;
                            seen, expected, nb_tb_pick(inst.squashed, " (replayed)", "")));
   endfunction
 
+  // Whether the LSU may count an entry of an op as commit-ready, from what its ports showed in
+  // earlier cycles. Results arrive at the end of a cycle and the counts are registered, so a
+  // count never covers an entry on the strength of a result of its own cycle. The SQ entry of
+  // an SC, AMO or FENCE.TSO is judged as a store, because the LQ count holds the op back
+  // until it completes.
+  function bit may_be_ready(nb_tb_inst inst, bit store_entry, output string missing);
+    missing = "";
+    if (store_entry) begin
+      if (inst.op.uses_store_port() && !inst.addr_issued) missing = "before its address issued";
+      else if (inst.op.uses_store_port() && !inst.op.fault && !inst.data_issued)
+        missing = "before its data issued";
+    end else if (inst.op.is_fence()) begin
+      if (!inst.at_head || inst.head_at >= cycle) missing = "before it reached the head";
+    end else if (vif.m_squash_valid && vif.m_squash_tag == inst.tag) begin
+      missing = "in the cycle of its squash";
+    end else if (inst.op.fault) begin
+      if (!inst.addr_issued) missing = "before its issue";
+    end else if (inst.op.uses_store_port() || inst.op.io || inst.op.kind == `NB_OP_LR) begin
+      if (!inst.has_late) missing = "before its late result";
+    end else if (!inst.has_value) begin
+      missing = "before its writeback";
+    end
+    return missing == "";
+  endfunction
+
+  // The counts cover consecutive entries from each head, so they may name only ops of the
+  // window that can be commit-ready
+  function void check_ready_counts();
+    int    count[2];
+    int    left[2];
+    string queue[2];
+    string missing;
+    bit    takes[2];
+
+    count[0] = vif.m_cready_lq;
+    count[1] = vif.m_cready_sq;
+    queue[0] = "LQ";
+    queue[1] = "SQ";
+    left     = count;
+    foreach (window[i]) begin
+      takes[0] = window[i].op.takes_lq();
+      takes[1] = window[i].op.takes_sq();
+      for (int q = 0; q < 2; q++) begin
+        if (!takes[q] || left[q] == 0) continue;
+        left[q]--;
+        window[i].counted = 1'b1;
+        if (!may_be_ready(window[i], q == 1, missing))
+          nb_tb_fail($sformatf("cycle %0d: commit-ready %s count %0d covers %s %s", cycle,
+                               queue[q], count[q], state_of(window[i]), missing));
+      end
+    end
+    for (int q = 0; q < 2; q++)
+      if (left[q] > 0)
+        nb_tb_fail($sformatf("cycle %0d: commit-ready %s count %0d with %0d %s entries in the window",
+                             cycle, queue[q], count[q], count[q] - left[q], queue[q]));
+  endfunction
+
   function void commit(output bit trap_now, output bit [7:0] trap_tag);
     int        lq_budget;
     int        sq_budget;
@@ -494,6 +557,7 @@ class nb_tb_rob;
     limit     = ($urandom_range(99) < cfg.commit_idle_pct) ? $urandom_range(3) : 4;
     if (lq_budget > 4 || sq_budget > 4)
       nb_tb_fail($sformatf("commit-ready counts %0d and %0d above four", lq_budget, sq_budget));
+    check_ready_counts();
 
     while (count < limit && count < window.size()) begin
       inst = window[count];
@@ -909,6 +973,10 @@ class nb_tb_rob;
     drive_idle();
     head_tag       = (window.size() > 0) ? window[0].tag : next_tag;
     vif.s_head_tag = head_tag;
+    if (window.size() > 0 && !window[0].at_head) begin
+      window[0].at_head = 1'b1;
+      window[0].head_at = cycle;
+    end
 
     commit(trap_now, trap_tag);
     pick_flush(trap_now, trap_tag);
