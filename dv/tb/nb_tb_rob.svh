@@ -72,6 +72,11 @@ class nb_tb_rob;
   longint           last_commit;
   int               committed_now;
 
+  // Directed tests: commit stops at one op, and held ops are fetched once another commits
+  int               commit_stop;
+  int               fetch_after;
+  nb_tb_op          held_ops[$];
+
   // Eight-wide frontend, for programs that give the instruction number of every op
   localparam int    FRONTEND_WIDTH = 8;
   localparam int    WINDOW_SPAN    = 200;
@@ -114,6 +119,8 @@ class nb_tb_rob;
     next_tag    = $urandom();
     last_commit = 0;
     flush_cycle = -10;
+    commit_stop = -1;
+    fetch_after = -1;
     reset();
   endfunction
 
@@ -563,7 +570,7 @@ class nb_tb_rob;
       inst = window[count];
       if (inst.op.takes_lq() && lq_used >= lq_budget) break;
       if (inst.op.takes_sq() && sq_used >= sq_budget) break;
-      if (!complete(inst)) break;
+      if (!complete(inst) || (commit_stop >= 0 && inst.op.index == commit_stop)) break;
 
       // A squash seen this cycle stops commit at the squashed load
       if (vif.m_squash_valid && vif.m_squash_tag == inst.tag) break;
@@ -579,6 +586,10 @@ class nb_tb_rob;
       check_commit(inst);
       if (board != null && !inst.op.fault) board.commit(hart, inst);
       count++;
+      if (fetch_after >= 0 && inst.op.index == fetch_after) begin
+        while (held_ops.size() > 0) ops.push_back(held_ops.pop_front());
+        fetch_after = -1;
+      end
       if (inst.op.fault) begin
         trap_now = 1'b1;
         trap_tag = inst.tag;

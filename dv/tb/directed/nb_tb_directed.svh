@@ -33,6 +33,7 @@ typedef class nb_tb_reset_first;
 typedef class nb_tb_sr3;
 typedef class nb_tb_sr5;
 typedef class nb_tb_head_tests;
+typedef class nb_tb_commit_tests;
 typedef class nb_tb_target_tests;
 typedef class nb_tb_achk_tests;
 typedef class nb_tb_pred_tests;
@@ -114,6 +115,7 @@ class nb_tb_directed extends nb_tb_env;
                         "dr14_alloc_after_flush", "reset_first_cycle", "sr3_full_window",
                         "sr5_mode_change", "io_atomic", "l1d_locked_inv",
                         "l1d_permission_fill", "sr4_slow_device"} || nb_tb_target_tests::owns(test) ||
+           nb_tb_commit_tests::owns(test) ||
            nb_tb_achk_tests::owns(test) || nb_tb_pred_tests::owns(test) ||
            nb_tb_head_tests::owns(test);
   endfunction
@@ -121,6 +123,7 @@ class nb_tb_directed extends nb_tb_env;
   static task start(virtual nb_lsu_if vif, string test);
     nb_tb_directed directed;
     if (nb_tb_target_tests::owns(test)) directed = nb_tb_target_tests::create(vif, test);
+    else if (nb_tb_commit_tests::owns(test)) directed = nb_tb_commit_tests::create(vif, test);
     else if (nb_tb_achk_tests::owns(test)) directed = nb_tb_achk_tests::create(vif, test);
     else if (nb_tb_pred_tests::owns(test)) directed = nb_tb_pred_tests::create(vif, test);
     else if (nb_tb_head_tests::owns(test)) directed = nb_tb_head_tests::create(vif, test);
@@ -658,3 +661,4 @@ endclass
 `include "directed/nb_tb_directed_l1d.svh"
 `include "directed/nb_tb_directed_mp.svh"
 `include "directed/nb_tb_directed_head.svh"
+`include "directed/nb_tb_directed_commit.svh"
