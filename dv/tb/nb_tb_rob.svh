@@ -24,6 +24,9 @@ class nb_tb_inst;
   bit        fault_seen;
   bit        squashed;
   bit        wrong_path;
+  bit        at_head;
+  longint    head_at;
+  bit        counted;
 endclass
 
 class nb_tb_rob;
@@ -69,6 +72,11 @@ class nb_tb_rob;
   longint           last_commit;
   int               committed_now;
 
+  // Directed tests: commit stops at one op, and held ops are fetched once another commits
+  int               commit_stop;
+  int               fetch_after;
+  nb_tb_op          held_ops[$];
+
   // Eight-wide frontend, for programs that give the instruction number of every op
   localparam int    FRONTEND_WIDTH = 8;
   localparam int    WINDOW_SPAN    = 200;
@@ -111,6 +119,8 @@ class nb_tb_rob;
     next_tag    = $urandom();
     last_commit = 0;
     flush_cycle = -10;
+    commit_stop = -1;
+    fetch_after = -1;
     reset();
   endfunction
 
@@ -336,6 +346,9 @@ class nb_tb_rob;
     if (!inst.has_late)
       nb_tb_fail($sformatf("squash of %s before its late result", inst.op.describe()));
     if (inst.squashed) nb_tb_fail($sformatf("second squash of %s", inst.op.describe()));
+    if (inst.counted)
+      nb_tb_fail($sformatf("cycle %0d: squash of %s, which a commit-ready count covered before",
+                           cycle, inst.op.describe()));
     if (squash_inst != null && position(squash_inst.tag) < at)
       nb_tb_fail($sformatf("squash of %s, younger than squashed %s", inst.op.describe(),
                            squash_inst.op.describe()));
@@ -475,6 +488,63 @@ class nb_tb_rob;
                            seen, expected, nb_tb_pick(inst.squashed, " (replayed)", "")));
   endfunction
 
+  // Whether the LSU may count an entry of an op as commit-ready, from what its ports showed in
+  // earlier cycles. Results arrive at the end of a cycle and the counts are registered, so a
+  // count never covers an entry on the strength of a result of its own cycle. The SQ entry of
+  // an SC, AMO or FENCE.TSO is judged as a store, because the LQ count holds the op back
+  // until it completes.
+  function bit may_be_ready(nb_tb_inst inst, bit store_entry, output string missing);
+    missing = "";
+    if (store_entry) begin
+      if (inst.op.uses_store_port() && !inst.addr_issued) missing = "before its address issued";
+      else if (inst.op.uses_store_port() && !inst.op.fault && !inst.data_issued)
+        missing = "before its data issued";
+    end else if (inst.op.is_fence()) begin
+      if (!inst.at_head || inst.head_at >= cycle) missing = "before it reached the head";
+    end else if (vif.m_squash_valid && vif.m_squash_tag == inst.tag) begin
+      missing = "in the cycle of its squash";
+    end else if (inst.op.fault) begin
+      if (!inst.addr_issued) missing = "before its issue";
+    end else if (inst.op.uses_store_port() || inst.op.io || inst.op.kind == `NB_OP_LR) begin
+      if (!inst.has_late) missing = "before its late result";
+    end else if (!inst.has_value) begin
+      missing = "before its writeback";
+    end
+    return missing == "";
+  endfunction
+
+  // The counts cover consecutive entries from each head, so they may name only ops of the
+  // window that can be commit-ready
+  function void check_ready_counts();
+    int    count[2];
+    int    left[2];
+    string queue[2];
+    string missing;
+    bit    takes[2];
+
+    count[0] = vif.m_cready_lq;
+    count[1] = vif.m_cready_sq;
+    queue[0] = "LQ";
+    queue[1] = "SQ";
+    left     = count;
+    foreach (window[i]) begin
+      takes[0] = window[i].op.takes_lq();
+      takes[1] = window[i].op.takes_sq();
+      for (int q = 0; q < 2; q++) begin
+        if (!takes[q] || left[q] == 0) continue;
+        left[q]--;
+        window[i].counted = 1'b1;
+        if (!may_be_ready(window[i], q == 1, missing))
+          nb_tb_fail($sformatf("cycle %0d: commit-ready %s count %0d covers %s %s", cycle,
+                               queue[q], count[q], state_of(window[i]), missing));
+      end
+    end
+    for (int q = 0; q < 2; q++)
+      if (left[q] > 0)
+        nb_tb_fail($sformatf("cycle %0d: commit-ready %s count %0d with %0d %s entries in the window",
+                             cycle, queue[q], count[q], count[q] - left[q], queue[q]));
+  endfunction
+
   function void commit(output bit trap_now, output bit [7:0] trap_tag);
     int        lq_budget;
     int        sq_budget;
@@ -494,12 +564,13 @@ class nb_tb_rob;
     limit     = ($urandom_range(99) < cfg.commit_idle_pct) ? $urandom_range(3) : 4;
     if (lq_budget > 4 || sq_budget > 4)
       nb_tb_fail($sformatf("commit-ready counts %0d and %0d above four", lq_budget, sq_budget));
+    check_ready_counts();
 
     while (count < limit && count < window.size()) begin
       inst = window[count];
       if (inst.op.takes_lq() && lq_used >= lq_budget) break;
       if (inst.op.takes_sq() && sq_used >= sq_budget) break;
-      if (!complete(inst)) break;
+      if (!complete(inst) || (commit_stop >= 0 && inst.op.index == commit_stop)) break;
 
       // A squash seen this cycle stops commit at the squashed load
       if (vif.m_squash_valid && vif.m_squash_tag == inst.tag) break;
@@ -515,6 +586,10 @@ class nb_tb_rob;
       check_commit(inst);
       if (board != null && !inst.op.fault) board.commit(hart, inst);
       count++;
+      if (fetch_after >= 0 && inst.op.index == fetch_after) begin
+        while (held_ops.size() > 0) ops.push_back(held_ops.pop_front());
+        fetch_after = -1;
+      end
       if (inst.op.fault) begin
         trap_now = 1'b1;
         trap_tag = inst.tag;
@@ -909,6 +984,10 @@ class nb_tb_rob;
     drive_idle();
     head_tag       = (window.size() > 0) ? window[0].tag : next_tag;
     vif.s_head_tag = head_tag;
+    if (window.size() > 0 && !window[0].at_head) begin
+      window[0].at_head = 1'b1;
+      window[0].head_at = cycle;
+    end
 
     commit(trap_now, trap_tag);
     pick_flush(trap_now, trap_tag);
