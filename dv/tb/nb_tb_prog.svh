@@ -311,6 +311,22 @@ class nb_tb_op;
     return kind == `NB_OP_LOAD;
   endfunction
 
+  // The oldest-fault register may show any listed fault
+  function bit allows_fault(bit [3:0] cause, bit [63:0] vaddr);
+    foreach (fault_cause[i])
+      if (fault_cause[i] == cause && fault_vaddr[i] == vaddr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function string fault_list();
+    string text;
+    text = "";
+    foreach (fault_cause[i])
+      text = {text, nb_tb_pick(i == 0, "", " or "),
+              $sformatf("cause %0d address %h", fault_cause[i], fault_vaddr[i])};
+    return text;
+  endfunction
+
   function string describe();
     string name;
     case (kind)
@@ -465,8 +481,8 @@ class nb_tb_gen;
     return store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS;
   endfunction
 
-  // The low half of a line-crossing access is listed first, and the fault is that of the
-  // first faulting half in that order
+  // The low half of a line-crossing access is listed first. When both halves fault, the
+  // register may show either.
   function void expect_fault(nb_tb_op op);
     bit [`NB_PA_W-1:0] paddr;
     bit                io;
@@ -492,7 +508,7 @@ class nb_tb_gen;
     start[1] = {start[0][63:6] + 1, 6'h0};
     halves   = op.crosses_line() ? 2 : 1;
     for (int h = 0; h < halves; h++) begin
-      if (!nb_tb_pagemap::canonical(op.vaddr())) fault = `NB_TLB_PAGE;
+      if (!nb_tb_pagemap::canonical(start[h])) fault = `NB_TLB_PAGE;
       else pagemap.translate(start[h], paddr, io, fault);
       if (h == 0) op.io = io;
       if (fault != `NB_TLB_OK) begin

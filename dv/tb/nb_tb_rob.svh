@@ -376,10 +376,10 @@ class nb_tb_rob;
     return inst.has_value || inst.has_late;
   endfunction
 
-  // The one fault the oldest-fault register must show. Of a line-crossing access, the low half
-  // is reported with the access's own address when it faults, else the high half with the
-  // start of the second line.
-  function bit exact_fault(nb_tb_op op, output bit [3:0] cause, output bit [63:0] vaddr);
+  // Every fault the oldest-fault register may show. Of a line-crossing access, the low half
+  // is listed with the access's own address and the high half with the start of the second
+  // line, and either may be shown when both fault.
+  function void allowed_faults(nb_tb_op op, output bit [3:0] cause[$], output bit [63:0] vaddr[$]);
     bit                store;
     bit [63:0]         start[2];
     bit [`NB_PA_W-1:0] paddr;
@@ -390,29 +390,28 @@ class nb_tb_rob;
     store    = !(op.kind inside {`NB_OP_LOAD, `NB_OP_LR});
     start[0] = op.vaddr();
     start[1] = {start[0][63:6] + 58'd1, 6'h0};
-    cause    = '0;
-    vaddr    = start[0];
-    if (op.is_fence()) return 1'b0;
+    cause.delete();
+    vaddr.delete();
+    if (op.is_fence()) return;
     if (op.is_atomic() && (op.vaddr() & 64'(op.bytes() - 1)) != 0) begin
-      cause = store ? `NB_CAUSE_ST_MISALIGN : `NB_CAUSE_LD_MISALIGN;
-      return 1'b1;
+      cause.push_back(store ? `NB_CAUSE_ST_MISALIGN : `NB_CAUSE_LD_MISALIGN);
+      vaddr.push_back(start[0]);
+      return;
     end
 
     halves = op.crosses_line() ? 2 : 1;
     for (int h = 0; h < halves; h++) begin
-      if (!nb_tb_pagemap::canonical(start[0])) fault[h] = `NB_TLB_PAGE;
+      if (!nb_tb_pagemap::canonical(start[h])) fault[h] = `NB_TLB_PAGE;
       else golden.pagemap.translate(start[h], paddr, io[h], fault[h]);
       if (fault[h] == `NB_TLB_OK) continue;
-      if (fault[h] == `NB_TLB_PAGE) cause = store ? `NB_CAUSE_ST_PAGE : `NB_CAUSE_LD_PAGE;
-      else cause = store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS;
-      vaddr = start[h];
-      return 1'b1;
+      if (fault[h] == `NB_TLB_PAGE) cause.push_back(store ? `NB_CAUSE_ST_PAGE : `NB_CAUSE_LD_PAGE);
+      else cause.push_back(store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS);
+      vaddr.push_back(start[h]);
     end
-    if (op.is_atomic() && io[0]) begin
-      cause = store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS;
-      return 1'b1;
+    if (cause.size() == 0 && op.is_atomic() && io[0]) begin
+      cause.push_back(store ? `NB_CAUSE_ST_ACCESS : `NB_CAUSE_LD_ACCESS);
+      vaddr.push_back(start[0]);
     end
-    return 1'b0;
   endfunction
 
   function void check_commit(nb_tb_inst inst);
@@ -420,22 +419,24 @@ class nb_tb_rob;
     bit [63:0] seen;
 
     if (inst.op.fault) begin
-      bit        faults;
-      bit [3:0]  cause;
-      bit [63:0] vaddr;
-      faults = exact_fault(inst.op, cause, vaddr);
-      if (!faults || inst.op.fault_cause.size() == 0 || cause != inst.op.fault_cause[0] ||
-          vaddr != inst.op.fault_vaddr[0])
+      bit        agree;
+      bit [3:0]  cause[$];
+      bit [63:0] vaddr[$];
+      allowed_faults(inst.op, cause, vaddr);
+      agree = cause.size() != 0 && cause.size() == inst.op.fault_cause.size();
+      foreach (cause[i])
+        if (!inst.op.allows_fault(cause[i], vaddr[i])) agree = 1'b0;
+      if (!agree)
         nb_tb_fail($sformatf("testbench: %s, the generator and the ROB model disagree on its fault",
                              inst.op.describe()));
       if (!vif.m_fault_valid || vif.m_fault_tag != inst.tag)
         nb_tb_fail($sformatf("tag %h: %s at commit, oldest-fault register %s tag %h", inst.tag,
                              inst.op.describe(), nb_tb_pick(vif.m_fault_valid, "holds", "empty"),
                              vif.m_fault_tag));
-      else if (vif.m_fault_cause != cause || vif.m_fault_vaddr != vaddr)
-        nb_tb_fail($sformatf("tag %h: %s fault cause %0d address %h, expected cause %0d address %h",
-                             inst.tag, inst.op.describe(), vif.m_fault_cause, vif.m_fault_vaddr,
-                             cause, vaddr));
+      else if (!inst.op.allows_fault(vif.m_fault_cause, vif.m_fault_vaddr))
+        nb_tb_fail($sformatf("tag %h: %s fault cause %0d address %h, expected %s", inst.tag,
+                             inst.op.describe(), vif.m_fault_cause, vif.m_fault_vaddr,
+                             inst.op.fault_list()));
       traps++;
       if (inst.op.is_load()) load_traps++;
       if (inst.op.crosses_line()) split_traps++;

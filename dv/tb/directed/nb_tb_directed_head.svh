@@ -56,8 +56,7 @@ class nb_tb_head_base extends nb_tb_directed;
   int                sc_lr[int];
 
   // Oldest-fault register
-  bit [3:0]          fault_cause[int];
-  bit [63:0]         fault_vaddr[int];
+  bit                fault_listed[int];
   bit                good_ppn[bit [`NB_PA_W-13:0]];
   bit                check_reads;
   bit                fault_hits;
@@ -125,7 +124,8 @@ class nb_tb_head_base extends nb_tb_directed;
     tracked.push_back(index);
   endfunction
 
-  // One cause and address per op, the low half first as the interface orders them
+  // One cause and address per faulting half, the low half first. When both halves fault, the
+  // register may show either.
   function void exact_fault(nb_tb_op op);
     bit [63:0]         start[2];
     bit [`NB_PA_W-1:0] paddr;
@@ -134,26 +134,25 @@ class nb_tb_head_base extends nb_tb_directed;
     bit                store;
     if (!op.fault) return;
     store = op.kind != `NB_OP_LOAD && op.kind != `NB_OP_LR;
-    if (op.is_atomic() && (op.vaddr() & 64'(op.bytes() - 1)) != 0) begin
-      fault_cause[op.index] = store ? `NB_CAUSE_ST_MISALIGN : `NB_CAUSE_LD_MISALIGN;
-      fault_vaddr[op.index] = op.vaddr();
-    end else begin
-      start[0] = op.vaddr();
-      start[1] = {start[0][63:6] + 58'd1, 6'h0};
-      for (int h = 0; h < (op.crosses_line() ? 2 : 1); h++) begin
-        if (!nb_tb_pagemap::canonical(start[h])) fault = `NB_TLB_PAGE;
-        else gen.pagemap.translate(start[h], paddr, io, fault);
-        if (fault != `NB_TLB_OK) begin
-          fault_cause[op.index] = gen.cause_of(fault, store);
-          fault_vaddr[op.index] = start[h];
-          break;
-        end
-      end
-    end
+    fault_listed[op.index] = 1'b1;
     op.fault_cause.delete();
     op.fault_vaddr.delete();
-    op.fault_cause.push_back(fault_cause[op.index]);
-    op.fault_vaddr.push_back(fault_vaddr[op.index]);
+    if (op.is_atomic() && (op.vaddr() & 64'(op.bytes() - 1)) != 0) begin
+      op.fault_cause.push_back(store ? `NB_CAUSE_ST_MISALIGN : `NB_CAUSE_LD_MISALIGN);
+      op.fault_vaddr.push_back(op.vaddr());
+      return;
+    end
+
+    start[0] = op.vaddr();
+    start[1] = {start[0][63:6] + 58'd1, 6'h0};
+    for (int h = 0; h < (op.crosses_line() ? 2 : 1); h++) begin
+      if (!nb_tb_pagemap::canonical(start[h])) fault = `NB_TLB_PAGE;
+      else gen.pagemap.translate(start[h], paddr, io, fault);
+      if (fault != `NB_TLB_OK) begin
+        op.fault_cause.push_back(gen.cause_of(fault, store));
+        op.fault_vaddr.push_back(start[h]);
+      end
+    end
   endfunction
 
   function void expect_op_fault(int index, bit [3:0] cause);
@@ -162,8 +161,7 @@ class nb_tb_head_base extends nb_tb_directed;
     program_ops[index].fault_vaddr.delete();
     program_ops[index].fault_cause.push_back(cause);
     program_ops[index].fault_vaddr.push_back(program_ops[index].vaddr());
-    fault_cause[index] = cause;
-    fault_vaddr[index] = program_ops[index].vaddr();
+    fault_listed[index] = 1'b1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -365,12 +363,11 @@ class nb_tb_head_base extends nb_tb_directed;
       return;
     end
     fault_checks++;
-    if (!fault_cause.exists(inst.op.index)) exact_fault(inst.op);
-    if (vif.m_fault_cause != fault_cause[inst.op.index] ||
-        vif.m_fault_vaddr != fault_vaddr[inst.op.index])
-      nb_tb_fail($sformatf("oldest-fault register for %s: cause %0d address %h, expected %0d %h",
+    if (!fault_listed.exists(inst.op.index)) exact_fault(inst.op);
+    if (!inst.op.allows_fault(vif.m_fault_cause, vif.m_fault_vaddr))
+      nb_tb_fail($sformatf("oldest-fault register for %s: cause %0d address %h, expected %s",
                            inst.op.describe(), vif.m_fault_cause, vif.m_fault_vaddr,
-                           fault_cause[inst.op.index], fault_vaddr[inst.op.index]));
+                           inst.op.fault_list()));
   endfunction
 
   // Load-port reads that were not killed must use a good translation
