@@ -381,7 +381,7 @@ module nb_lsu_fv_replay #(
     logic             squash_pending;
     logic [TAG_W-1:0] squash_pending_tag;
     logic [PTR_W-1:0] squash_offset;
-    logic             squash_last;
+    logic             squash_answered;
     logic [PTR_W-1:0] alloc_count;
     logic [PTR_W-1:0] commit_count;
     logic             store_take;
@@ -393,6 +393,11 @@ module nb_lsu_fv_replay #(
     assign alloc_count   = flush_valid ? 3'd0 : alloc_n;
     assign commit_count  = commit_n;
     assign store_take    = store_alloc && !flush_valid && !alloc_fence && (sq_used < 3'd4);
+
+    // A flush that removes the tag after the squashed load, or an LQ with no
+    // younger entry, ends the wait. A younger branch flush keeps it.
+    assign squash_answered = (flush_valid && (flush_at <= squash_offset + 3'd1)) ||
+                             (used == squash_offset + 3'd1);
 
     // the oldest load bounds the store queue head
     assign drain_take    = store_drain && (sq_head != sq_tail) && sq_resolved[sq_head[IDX_W-1:0]] &&
@@ -408,9 +413,6 @@ module nb_lsu_fv_replay #(
         // a FENCE.TSO is allocated alone and takes an SQ entry of its own
         assume (!alloc_fence || (flush_valid || ((alloc_n == 3'd1) && (sq_used < 3'd4))));
 
-        // the flush that answers a squash is at the next younger tag or older
-        assume (!(flush_valid && squash_pending) || (flush_at <= squash_offset + 3'd1));
-
         assume (!(flush_valid && (commit_n != 3'd0)) || (flush_at >= commit_n));
 
         // ops done at the head, FENCE.TSO among them, execute only there,
@@ -425,13 +427,11 @@ module nb_lsu_fv_replay #(
     always_ff @(posedge clk) begin
         if (rst) begin
             squash_pending <= 1'b0;
-            squash_last    <= 1'b0;
         end else begin
-            squash_last <= squash_valid;
             if (squash_valid) begin
                 squash_pending     <= 1'b1;
                 squash_pending_tag <= squash_tag;
-            end else if (flush_valid) begin
+            end else if (squash_answered) begin
                 squash_pending <= 1'b0;
             end
         end
@@ -910,6 +910,9 @@ module nb_lsu_fv_replay #(
                 assert (!(passing[i] && need[i]) || replayed[i]);
             end
             assert (!own_req || req_ok);
+
+            // nothing read or passed while a squash waits for its flush
+            assert (!squash_pending || (!own_req && (pass_count == 3'd0)));
         end
     end
 
@@ -1153,8 +1156,9 @@ module nb_lsu_fv_replay #(
                      got_lo[chk_idx_now] && (!split[chk_idx_now] || got_hi[chk_idx_now])));
 
             // after the squash only its flush or an empty queue moves on
+            assert (u_replay.wait_flush_reg == squash_pending);
             assert (!u_replay.wait_flush_reg ||
-                    (parked && squash_pending && (squash_offset + 3'd1 == chk_off) &&
+                    (parked && (squash_pending_tag + 8'd1 == base_tag + TAG_W'(chk_off)) &&
                      (u_replay.younger_tag_reg == squash_pending_tag + 8'd1)));
         end
     end
