@@ -68,7 +68,9 @@ corruption or hangs seen in any run.
      - The tails move back one cycle after the flush, which keeps the tail
        recovery off the flush path. The replay unit passes only entries that
        have executed, and a removed entry never has, so no removed entry is
-       checked.
+       checked. The LQ commit-ready count formed in that cycle is cut to the
+       kept entries, because the check pointer is pulled back only with the
+       tail.
    * - KW-11
      - A mode change that waits for empty queues takes effect one cycle later
        when a flush empties them

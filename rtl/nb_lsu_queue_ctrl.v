@@ -317,6 +317,13 @@ module nb_lsu_queue_ctrl #(
     wire [ CNT_W-1:0] lq_room_low  = {1'b0, lq_room_base[CNT_W-2:0]} + lq_commit_n;
     wire [ CNT_W-1:0] sq_room_low  = {1'b0, sq_room_base[CNT_W-2:0]} + {{(CNT_W - 1) {1'b0}}, sq_drain};
 
+    // The replay unit pulls its check pointer back only once the LQ tail has
+    // moved, so its count in the recovery cycle can still cover removed loads.
+    // That count is cut to the kept entries. The SQ count is taken from the
+    // registered valid bits, which the flush has already cleared.
+    wire [CNT_W-1:0] lq_keep_low  = (|lq_flush_keep[LQ_IDX_W:CNT_W-1]) ? FREE_MAX : lq_flush_keep[CNT_W-1:0];
+    wire [CNT_W-1:0] lq_ready_cut = (recover_reg && (lq_ready_n > lq_keep_low)) ? lq_keep_low : lq_ready_n;
+
     always @(*) begin
         lq_head_next = lq_advance(lq_head_reg, {{(LQ_IDX_W + 1 - CNT_W) {1'b0}}, lq_commit_n});
         sq_cmt_next  = sq_advance(sq_cmt_reg, {{(SQ_IDX_W + 1 - CNT_W) {1'b0}}, sq_commit_n});
@@ -373,7 +380,7 @@ module nb_lsu_queue_ctrl #(
             sq_free_reg     <= flush_valid ? {CNT_W{1'b0}} : sq_free_next;
             free_forced_reg <= flush_valid;
             recover_reg     <= flush_valid;
-            cready_lq_reg   <= flush_valid ? {CNT_W{1'b0}} : lq_ready_n;
+            cready_lq_reg   <= flush_valid ? {CNT_W{1'b0}} : lq_ready_cut;
             cready_sq_reg   <= flush_valid ? {CNT_W{1'b0}} : sq_ready_n;
         end
     end

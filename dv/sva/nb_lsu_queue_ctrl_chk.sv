@@ -136,6 +136,11 @@ module nb_lsu_queue_ctrl_chk #(
     a_cready_zero_after_flush :
     assert property (@(posedge clk) disable iff (rst)
         flush_valid |=> (m_cready_lq == 3'd0) && (m_cready_sq == 3'd0));
+    // counts cover only entries still held, also once the tails move back
+    a_lq_cready_held :
+    assert property (@(posedge clk) disable iff (rst) m_cready_lq <= lq_used);
+    a_sq_cready_held :
+    assert property (@(posedge clk) disable iff (rst) m_cready_sq <= sq_used - sq_committed);
 
     a_drain_committed :
     assert property (@(posedge clk) disable iff (rst) sq_drain |-> (sq_committed != 0));

@@ -143,6 +143,7 @@ module tb_queue_ctrl;
     op_t                      rob               [$];
     entry_t                   lq                [$];
     entry_t                   sq                [$];
+    entry_t                   lq_removed        [$];
     int                       sq_committed;
     longint                   lq_head_abs;
     longint                   sq_head_abs;
@@ -169,6 +170,7 @@ module tb_queue_ctrl;
     int                       commits;
     int                       full_cycles;
     int                       fault_takes;
+    int                       stale_counts;
 
     function automatic bit takes_lq(input logic [`NB_OP_W-1:0] op);
         return op != `NB_OP_STORE;
@@ -205,6 +207,7 @@ module tb_queue_ctrl;
         rob.delete();
         lq.delete();
         sq.delete();
+        lq_removed.delete();
         sq_committed    = 0;
         lq_head_abs     = 0;
         sq_head_abs     = 0;
@@ -278,6 +281,7 @@ module tb_queue_ctrl;
         int                     sq_alloc;
         int                     want;
         int                     ready_run;
+        int                     lq_ready_kept;
         bit                     cand_valid  [4];
         logic [      TAG_W-1:0] cand_tag    [4];
         logic [`NB_CAUSE_W-1:0] cand_cause  [4];
@@ -511,6 +515,15 @@ module tb_queue_ctrl;
         // ready counts for the next cycle, after this cycle's commits
         ready_run = 0;
         for (int i = n_commit_lq; i < lq.size() && ready_run < 4 && lq[i].ready; i++) ready_run++;
+        lq_ready_kept = ready_run;
+
+        // In the cycle after a flush the replay unit's count can still run on
+        // over removed loads that had passed, and only the kept ones may show
+        if (exp_recover && ready_run == lq.size()) begin
+            for (int i = 0; i < lq_removed.size() && ready_run < 4 && lq_removed[i].ready; i++)
+                ready_run++;
+            if (ready_run > lq_ready_kept) stale_counts++;
+        end
         lq_ready_n = 3'(ready_run);
         ready_run  = 0;
         for (int i = sq_committed + n_commit_sq; i < sq.size() && ready_run < 4 && sq[i].ready; i++)
@@ -543,7 +556,9 @@ module tb_queue_ctrl;
                 rob[rob.size()-1].tag, htag
             ) >= fage)
             void'(rob.pop_back());
-            while (lq.size() > 0 && age_of(lq[lq.size()-1].tag, htag) >= fage) void'(lq.pop_back());
+            lq_removed.delete();
+            while (lq.size() > 0 && age_of(lq[lq.size()-1].tag, htag) >= fage)
+                lq_removed.push_front(lq.pop_back());
             while (sq.size() > sq_committed && age_of(
                 sq[sq.size()-1].tag, htag
             ) >= fage)
@@ -568,7 +583,7 @@ module tb_queue_ctrl;
         exp_forced      = do_flush;
         exp_lq_free     = do_flush ? 0 : min4(LQ_DEPTH - lq.size());
         exp_sq_free     = do_flush ? 0 : min4(SQ_DEPTH - sq.size());
-        exp_cready_lq   = do_flush ? 0 : lq_ready_n;
+        exp_cready_lq   = do_flush ? 0 : lq_ready_kept;
         exp_cready_sq   = do_flush ? 0 : sq_ready_n;
         exp_fault_valid = (best >= 0);
         if (best >= 0) begin
@@ -585,6 +600,7 @@ module tb_queue_ctrl;
         commits           = 0;
         full_cycles       = 0;
         fault_takes       = 0;
+        stale_counts      = 0;
         hold_left         = 0;
         stall_left        = 0;
         reset_left        = 0;
@@ -601,8 +617,9 @@ module tb_queue_ctrl;
         end
         $display("cycles %0d commits %0d flushes %0d mid-group %0d full %0d fault commits %0d",
                  CYCLES, commits, flushes, mid_group_flushes, full_cycles, fault_takes);
+        $display("stale ready counts after a flush %0d", stale_counts);
         if (errors != 0) $fatal(1, "FAIL tb_queue_ctrl with %0d errors", errors);
-        if (flushes < CYCLES / 40 || commits < CYCLES / 4 || full_cycles == 0)
+        if (flushes < CYCLES / 40 || commits < CYCLES / 4 || full_cycles == 0 || stale_counts == 0)
             $fatal(1, "FAIL tb_queue_ctrl stimulus too thin");
         $display("PASS tb_queue_ctrl");
         $finish;
