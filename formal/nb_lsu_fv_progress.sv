@@ -7,8 +7,10 @@
 // flags of a load are free when it executes, and its stamps follow the
 // epoch counters, so a pass or a replay is chosen as in the design.
 module nb_lsu_fv_progress #(
-    parameter BOUND   = 11,
-    parameter EPOCH_W = 1
+    parameter BOUND      = 11,
+    parameter EPOCH_W    = 1,
+    parameter ADDR_CHECK = 0,
+    parameter LOOKUP     = 2
 ) (
     input logic clk,
 
@@ -117,6 +119,7 @@ module nb_lsu_fv_progress #(
     logic [  4*BKT_W-1:0] win_bucket1;
     logic [4*EPOCH_W-1:0] win_fill;
     logic [4*EPOCH_W-1:0] win_rpl;
+    logic [  4*PTR_W-1:0] win_sq_pos;
 
     assign used      = tail - head;
     assign sq_used   = sq_tail - sq_head;
@@ -145,6 +148,7 @@ module nb_lsu_fv_progress #(
             win_bucket1[k*BKT_W+:BKT_W]    = {{(BKT_W - 1) {1'b0}}, bucket1_bit[e]};
             win_fill[k*EPOCH_W+:EPOCH_W]   = fill_stamp[e];
             win_rpl[k*EPOCH_W+:EPOCH_W]    = rpl_stamp[e];
+            win_sq_pos[k*PTR_W+:PTR_W]     = sq_pos[e];
         end
     end
 
@@ -164,8 +168,10 @@ module nb_lsu_fv_progress #(
     logic                           any_wrap;
     logic             squash_valid;
     logic [TAG_W-1:0] squash_tag;
+    logic             achk_en;
 
     assign head_tag = base_tag - 8'd1;
+    assign achk_en  = (ADDR_CHECK != 0);
     assign chk_ptr  = u_replay.chk_ptr;
 
     nb_lsu_replay #(
@@ -176,7 +182,7 @@ module nb_lsu_fv_progress #(
         .clk                (clk),
         .rst                (rst),
         .filter             (filter),
-        .achk_en            (1'b0),
+        .achk_en            (achk_en),
         .s_ev_inv_valid     (inv_valid),
         .s_ev_inv_line      (inv_line),
         .s_ev_fill_valid    (fill_valid),
@@ -216,7 +222,7 @@ module nb_lsu_fv_progress #(
         .win_bucket1        (win_bucket1),
         .win_fill           (win_fill),
         .win_rpl            (win_rpl),
-        .win_sq_pos         ('0),
+        .win_sq_pos         (win_sq_pos),
         .win_bound          ('0),
         .win_gran0          ('0),
         .win_gran1          ('0),
@@ -395,24 +401,38 @@ module nb_lsu_fv_progress #(
     // ========================================================================
     // Property: the entry at chk_ptr passes within BOUND cycles
     // ========================================================================
+    // A flagged load sent back by a stop at compare while the address check
+    // is on waits LOOKUP cycles more, for a new lookup.
     logic [PTR_W-1:0] chk_last;
     logic [      4:0] wait_count;
     logic             head_ready;
     logic             moved;
+    logic             stop_last;
+    logic             relook_reg;
+    logic             relook;
+    logic [      4:0] lookup;
 
     assign head_ready = (chk_room != 3'd0) && done[chk_idx] && (sq_head == sq_pos[chk_idx]);
     assign moved      = (chk_ptr != chk_last);
+    assign relook     = achk_en && (relook_reg || (stop_last && (rpl_ptr == chk_ptr) &&
+                                                   win_valid[0] && win_unres[0]));
+    assign lookup     = relook ? 5'(LOOKUP) : 5'd0;
 
     always_ff @(posedge clk) begin
         if (rst) begin
             chk_last   <= '0;
             wait_count <= '0;
+            stop_last  <= 1'b0;
+            relook_reg <= 1'b0;
         end else begin
-            chk_last <= chk_ptr;
+            chk_last  <= chk_ptr;
+            stop_last <= u_replay.s3_stop;
             if (!head_ready || moved) begin
                 wait_count <= head_ready ? 5'd1 : 5'd0;
-            end else if (wait_count != 5'd31) begin
-                wait_count <= wait_count + 5'd1;
+                relook_reg <= 1'b0;
+            end else begin
+                if (wait_count != 5'd31) wait_count <= wait_count + 5'd1;
+                relook_reg <= relook;
             end
         end
     end
@@ -579,17 +599,19 @@ module nb_lsu_fv_progress #(
     // its read is then sent and every read hits. The cycles counted so far
     // are at most its stage index without a read, that plus six with one,
     // four while it waits to be selected again, five while its first line
-    // waits in the request stage and ten while its squash is pending.
+    // waits in the request stage and ten while its squash is pending. After
+    // a stop that sends a flagged load back with the check on, each bound
+    // after the stop grows by the lookup.
     always_comb begin
         if (!rst && head_ready && !moved) begin
             for (int x = 0; x < 4; x++) begin
                 if (st_valid[x] && st_last[x] && (st_pos[x] == TAG_W'(chk_off))) begin
-                    assert (wait_count <= (st_read[x] ? 5'd9 : 5'd3) - 5'(x));
+                    assert (wait_count <= (st_read[x] ? 5'd9 + lookup : 5'd3) - 5'(x));
                 end
             end
-            assert (!lo_sent || (rd_off != chk_off) || (wait_count <= 5'd5));
-            assert (busy || u_replay.late_valid_reg || (wait_count <= 5'd4));
-            assert (!u_replay.late_valid_reg || (wait_count <= 5'd10));
+            assert (!lo_sent || (rd_off != chk_off) || (wait_count <= 5'd5 + lookup));
+            assert (busy || u_replay.late_valid_reg || (wait_count <= 5'd4 + lookup));
+            assert (!u_replay.late_valid_reg || (wait_count <= 5'd10 + lookup));
         end
     end
 

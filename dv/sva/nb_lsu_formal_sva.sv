@@ -1042,6 +1042,8 @@ module nb_lsu_progress_sva #(
     parameter SQ_PTR_W = 7,
     parameter EPOCH_W  = 8,
     parameter BKT_W    = `NB_BUCKET_W,
+    // window capture and table read of the address check
+    parameter LOOKUP   = 2,
     // load record fields as the replay stages carry them
     parameter F_SPLIT  = 2 * `NB_SSIT_IDX_W + 2 * `NB_BUCKET_W + 3,
     parameter F_TAG    = F_SPLIT + 2 + `NB_SIZE_W + 3
@@ -1094,6 +1096,7 @@ module nb_lsu_progress_sva #(
     input logic [                   3:0] win_valid,
     input logic [                   3:0] win_done,
     input logic [                   3:0] win_nocheck,
+    input logic [                   3:0] win_unres,
     input logic [                   3:0] win_wrapped,
     input logic [         4*EPOCH_W-1:0] win_snoop0,
     input logic [         4*EPOCH_W-1:0] win_snoop1,
@@ -1311,6 +1314,10 @@ module nb_lsu_progress_sva #(
     logic                void_wait;
     logic                counted;
     logic                head_stage_ok;
+    logic                stop_last;
+    logic                relook_reg;
+    logic                relook;
+    int unsigned         lookup;
     int unsigned         wait_count;
 
     assign head_ready = (chk_ptr != tail_ptr) && entry_done[chk_ptr[LQ_IDX_W-1:0]] &&
@@ -1318,19 +1325,31 @@ module nb_lsu_progress_sva #(
     assign moved      = (chk_ptr != chk_last);
     assign counted    = !void_wait && !rule_broken && (calm >= 8) && head_ready && !moved;
 
+    // A flagged load sent back by a stop at compare while the address check
+    // is on is decided only after a new lookup, because the read pointer has
+    // left its old result behind. Each later step may come that much later.
+    assign relook = relook_reg ||
+                    (stop_last && achk_en && (rpl_ptr == chk_ptr) && win_valid[0] && win_unres[0]);
+    assign lookup = relook ? LOOKUP : 0;
+
     always_ff @(posedge clk) begin
         if (rst) begin
             chk_last   <= '0;
             void_wait  <= 1'b0;
+            stop_last  <= 1'b0;
+            relook_reg <= 1'b0;
             wait_count <= 0;
         end else begin
-            chk_last <= chk_ptr;
+            chk_last  <= chk_ptr;
+            stop_last <= s3_stop;
             if (!head_ready || moved) begin
                 wait_count <= head_ready ? 1 : 0;
                 void_wait  <= rule_broken;
+                relook_reg <= 1'b0;
             end else begin
                 wait_count <= wait_count + 1;
                 void_wait  <= void_wait || rule_broken;
+                relook_reg <= relook;
             end
         end
     end
@@ -1339,7 +1358,7 @@ module nb_lsu_progress_sva #(
         head_stage_ok = 1'b1;
         for (int x = 0; x < 4; x++) begin
             if (st_valid[x] && st_last[x] && (st_tag[x] == entry_tag[chk_ptr[LQ_IDX_W-1:0]])) begin
-                if (wait_count > (st_read[x] ? 9 : 3) - x) head_stage_ok = 1'b0;
+                if (wait_count > (st_read[x] ? 9 + lookup : 3) - x) head_stage_ok = 1'b0;
             end
         end
     end
@@ -1348,12 +1367,13 @@ module nb_lsu_progress_sva #(
     assert property (@(posedge clk) disable iff (rst) counted |-> head_stage_ok);
     a_prog_wait_first :
     assert property (@(posedge clk) disable iff (rst)
-        counted && lo_sent && (rpl_ptr == chk_ptr) |-> (wait_count <= 5));
+        counted && lo_sent && (rpl_ptr == chk_ptr) |-> (wait_count <= 5 + lookup));
     a_prog_wait_idle :
     assert property (@(posedge clk) disable iff (rst)
-        counted && !busy && !late_valid |-> (wait_count <= 4));
+        counted && !busy && !late_valid |-> (wait_count <= 4 + lookup));
     a_prog_wait_late :
-    assert property (@(posedge clk) disable iff (rst) counted && late_valid |-> (wait_count <= 10));
+    assert property (@(posedge clk) disable iff (rst)
+        counted && late_valid |-> (wait_count <= 10 + lookup));
 
 endmodule
 
@@ -1410,6 +1430,7 @@ bind nb_lsu nb_lsu_progress_sva #(
     .win_valid     (u_replay.win_valid),
     .win_done      (u_replay.win_done),
     .win_nocheck   (u_replay.win_nocheck),
+    .win_unres     (u_replay.win_unres),
     .win_wrapped   (u_replay.win_wrapped),
     .win_snoop0    (u_replay.win_snoop0),
     .win_snoop1    (u_replay.win_snoop1),
