@@ -102,6 +102,9 @@ TOP_TESTS  += achk_dr15.rvwmo.141 achk_dr15.tso.142 achk_dr16.rvwmo.143 achk_dr1
 TOP_TESTS  += head_commit_alloc.rvwmo.221 head_commit_alloc.tso.222 flush_cready.rvwmo.223 \
               flush_cready.tso.224
 
+# Flagged load sent back at compare for a new address-check lookup
+TOP_TESTS  += achk_relook.tso.241 achk_relook.rvwmo.242
+
 # Two harts: resets of both and of one in mid-traffic, DTLB faults, IRIW with agent readers
 TOP_TESTS  += mp_reset.rvwmo.171 mp_reset.tso.172 mp_reset_one.rvwmo.173 mp_reset_one.tso.174 \
               mp_faults.tso.175 mp_faults.rvwmo.176 litmus_iriw_readers.rvwmo.177 \

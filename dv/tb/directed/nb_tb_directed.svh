@@ -42,6 +42,7 @@ typedef class nb_tb_locked_inv;
 typedef class nb_tb_permission_fill;
 typedef class nb_tb_sr4;
 typedef class nb_tb_order_tests;
+typedef class nb_tb_relook_tests;
 
 // ----------------------------------------------------------------------------
 // Environment with exact issue timing, op groups and hooks
@@ -118,7 +119,8 @@ class nb_tb_directed extends nb_tb_env;
                         "l1d_permission_fill", "sr4_slow_device"} || nb_tb_target_tests::owns(test) ||
            nb_tb_commit_tests::owns(test) ||
            nb_tb_achk_tests::owns(test) || nb_tb_pred_tests::owns(test) ||
-           nb_tb_head_tests::owns(test) || nb_tb_order_tests::owns(test);
+           nb_tb_head_tests::owns(test) || nb_tb_order_tests::owns(test) ||
+           nb_tb_relook_tests::owns(test);
   endfunction
 
   static task start(virtual nb_lsu_if vif, string test);
@@ -129,6 +131,7 @@ class nb_tb_directed extends nb_tb_env;
     else if (nb_tb_pred_tests::owns(test)) directed = nb_tb_pred_tests::create(vif, test);
     else if (nb_tb_head_tests::owns(test)) directed = nb_tb_head_tests::create(vif, test);
     else if (nb_tb_order_tests::owns(test)) directed = nb_tb_order_tests::create(vif, test);
+    else if (nb_tb_relook_tests::owns(test)) directed = nb_tb_relook_tests::create(vif, test);
     else case (test)
       "dr01_sb_refusal":         begin nb_tb_dr01 t = new(vif); directed = t; end
       "dr02_wake_race":          begin nb_tb_dr02 t = new(vif); directed = t; end
@@ -665,3 +668,4 @@ endclass
 `include "directed/nb_tb_directed_head.svh"
 `include "directed/nb_tb_directed_order.svh"
 `include "directed/nb_tb_directed_commit.svh"
+`include "directed/nb_tb_directed_relook.svh"
