@@ -15,7 +15,8 @@ same way and added five cases, and the pipe model then found three more. The
 change to the dependence predictor was reviewed in the same way after the two
 cases that motivated it, and the review added seven. The plans for the layout's
 port constraints, the chain of equivalence checks and the shorter CI run were
-reviewed in the same way and added thirteen. Each
+reviewed in the same way and added thirteen, and a review of the laid-out
+release added seven. Each
 finding names the failing case, its severity, the fix and the test or run that
 covers it. Tests are named as the regression names them (``make test``), with
 their seeds. Where the covering test is not yet written or does not pass, the
@@ -448,3 +449,57 @@ the runs that the figures come from. The review found the cases below.
      - Stale verdict
      - The Verilator runs of ``make test`` use the instrumented build of ``make coverage``, which depends on every RTL, testbench and assertion source.
      - ``make test``, ``make coverage``
+
+5. Review of the Laid-Out Release
+=================================
+
+The laid-out release was reviewed by working cases through the RTL, the
+assertions and the sign-off scripts at full size and at the layout's reduced
+sizes. Each case below has a test that fails on the earlier RTL or a run that
+shows the weakness, and the fix was made before the full-size layout was run
+again.
+
+.. list-table:: Review of the laid-out release
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC-1
+     - A faulting LR or IO load is commit-ready before the head-op unit starts on it. The ROB commits it in the start cycle and allocates load H in the same cycle, and the unit's done mark then falls on H, which is counted commit-ready and replayed before it has executed.
+     - Data corruption
+     - The done mark needs the LQ head to hold the unit's own tag. The bound assertion ``a_hop_head`` checks it.
+     - ``top.head_commit_alloc.rvwmo.221``, ``top.head_commit_alloc.tso.222``, and the commit-ready check of the ROB model in every top-level run
+   * - RC-2
+     - Under filter 1 an IO load answered hit brings outside data in without a fill, so a younger load reordered around it keeps a value older than the device read.
+     - Data corruption
+     - An uncached read answered hit advances the fill epoch and marks the loads in flight (interface specification, section 5.1). Assertion ``a_io_hit_counts_as_fill``.
+     - ``top.io_fill_epoch.rvwmo.231``, ``top.io_fill_epoch.tso.232``
+   * - RC-3
+     - A younger branch flush that arrives between a squash and the squash's own flush ends the hold, so replay reads and commit-ready counts pass the squashed load.
+     - Ordering
+     - The hold ends only on a flush that removes the load after the squashed one, or when no younger entry is left. Assertion ``a_squash_hold``, and the replay proofs now allow any flush while a squash is pending.
+     - ``top.squash_hold.rvwmo.233``, ``top.squash_hold.tso.234``, ``unit.replay``, ``make formal`` (replay, replay_check)
+   * - RC-4
+     - In the second cycle after a flush the LQ commit-ready count shows its value from before the flush while fewer entries remain.
+     - Wrong count
+     - The count formed in the recovery cycle is cut to the entries the flush kept. Assertions ``a_lq_cready_held`` and ``a_sq_cready_held``.
+     - ``top.flush_cready.rvwmo.223``, ``top.flush_cready.tso.224``, ``unit.queue_ctrl``
+   * - RC-5
+     - With the address check on, a flagged load sent back by a stop at compare waits two cycles for a new lookup, and ``a_prog_wait_idle`` fired on legal traffic.
+     - False failure
+     - The step bounds grow by the lookup in that case only. ``a_head_passes`` keeps 11 cycles.
+     - ``top.achk_relook.tso.241``, ``top.achk_relook.rvwmo.242``
+   * - RC-6
+     - The layout sign-off read no Liberty view of the RAM macro, so every path into and out of both macros went untimed at both corners.
+     - Check gap
+     - The macro's view is read at both corners, and the sign-off fails on any instance whose master has no Liberty cell at a corner (power-only physical cells excepted).
+     - ``make pnr PNR_SIZE=full``
+   * - RC-7
+     - Any mention of a run id in double back-quotes in the known-issues list made its failure known, so three program replay-rate runs named among the weaknesses could fail unseen. The coverage target had the same rule.
+     - Check gap
+     - A failure is known only when a KT row of the failing-test table names it.
+     - ``make test``, ``make coverage`` (shown failing on copies of the tree)
