@@ -200,3 +200,19 @@ corruption or hangs seen in any run.
        compare loop after each batch of stores
      - The scatter loop holds stores only, so the figure measures loads that
        follow recently drained stores.
+   * - KW-35
+     - With the address check on, the progress bounds are checked in
+       simulation only
+     - The progress proof runs with the check off. With the check on, a
+       flagged load sent back by a stop at compare waits two cycles for a new
+       lookup, and the step assertions allow these cycles in that case only.
+       ``a_head_passes`` keeps 11 cycles in every case, and no run of
+       ``make test`` has exceeded it. An induction run of the progress harness
+       with the check on ended undecided and is not part of ``make formal``.
+   * - KW-36
+     - A faulting SC or AMO is counted commit-ready only four to five cycles
+       after it reaches the LQ head
+     - The head-op unit marks it done at the head, while a faulting LR or IO
+       load is counted as soon as it is written back. This costs latency on a
+       trap, never a wrong value, and section 2.5 of the interface
+       specification allows a count that is lower than it could be.
