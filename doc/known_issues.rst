@@ -167,8 +167,8 @@ corruption or hangs seen in any run.
        (``u_regs.mode_hold_reg``), which stands for every register
      - A port check is off by the skew between the reference register and the
        port's own register. At full size after routing the BC tree reaches
-       the registers at 285.3 ps to 338.1 ps and the reference pin at 296.8 ps
-       to 314.7 ps (``make pnr PNR_SIZE=full``). The SDC stops the flow if the
+       the registers at 259.2 ps to 317.6 ps and the reference pin at 272.4 ps
+       to 297.1 ps (``make pnr PNR_SIZE=full``). The SDC stops the flow if the
        pin is missing, and synthesis reads the pin as the clock itself.
    * - KW-31
      - Before the clock tree is built, input delays do not see the ideal

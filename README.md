@@ -76,7 +76,7 @@ each hart.
 ## Measured results
 
 Each figure below names the make target that measured it, on the RTL of
-release 1.2 (ID register 0x4E420102). The performance targets are the
+release 1.3 (ID register 0x4E420103). The performance targets are the
 requirements' figures, and the replay rates are measured with the address check
 on (FILTER bit 2), which software sets after reset. The synthesis figures are of
 the full-size design. The release check of layout is the full-size run, `make
@@ -90,10 +90,10 @@ section 8).
 | Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 170 pass, none fails | `make test` |
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
-| Replays per thousand committed loads, ISA-simulator programs with no invalidations, each page at a physical page drawn from the run's seed (committed loads in parentheses) | memmove 7.2 (11,990), list_walk 5.9 (10,149), store_loop 0.0 (10,123, one replay), atomic_counter 1.6 (603, its loop bound by its atomics, known issue KW-32), producer_consumer 2.1 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196) | at most 50, `make test` (`prog_rate.*`) |
-| Replays under two-hart traffic with one invalidation per 50 cycles, pages at physical pages drawn from the seed | 15.4% of committed loads (13.2 per thousand for an unresolved store, 141.1 for an epoch, 180.5 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
+| Replays per thousand committed loads, ISA-simulator programs with no invalidations, each page at a physical page drawn from the run's seed (committed loads in parentheses) | memmove 6.7 (11,990), list_walk 5.1 (10,149), store_loop 0.1 (10,123, two replays), atomic_counter 3.3 (603, two replays, its loop bound by its atomics, known issue KW-32), producer_consumer 1.9 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196) | at most 50, `make test` (`prog_rate.*`) |
+| Replays under two-hart traffic with one invalidation per 50 cycles, pages at physical pages drawn from the seed | 17.5% of committed loads (10.9 per thousand for an unresolved store, 164.2 for an epoch, 185.2 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
 | Replay-port use under the replay-all filter, always-hitting loads | 8,000 replay reads for 8,000 committed loads, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
-| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 4,990 plain and 5,010 fenced runs) | `make test LITMUS=mp MODE=tso` |
+| Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 5,012 plain and 4,988 fenced runs) | `make test LITMUS=mp MODE=tso` |
 | Litmus shapes MP, SB, LB, CoRR, 2+2W, IRIW (and IRIW with agent readers) in both modes, 500 runs each | no forbidden outcome, graph acyclic | `make test` (`litmus_*`) |
 | One store and load pair with a true dependence through a late store address, 100 times in each of eight phases (clear period, address check, one group a pair or back to back) | 10 squashes in 800 pairs in each mode, one training squash a phase and one after each periodic clear | `make test TEST=pred_repeat MODE=rvwmo SEED=181` |
 | Two-hart resets in mid-traffic that cut an LR, SC, AMO or IO load at the head, scoreboard told by the line-write and replay read ports | 11 of 18 hart resets in the four regression runs, 10 of them after the op's first request | `make test` (`top.mp_reset*`) |
@@ -106,18 +106,18 @@ section 8).
 | Whole CI run on two cores, at the same time as the six-core run on the other cores | passed in 71.9 minutes (4,316 s): lint 27 s, elab 2 s, test 2,971 s with formal beside it, mutants 214 s, coverage 1,097 s | under two hours, `taskset -c 0,1 .ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
-| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 458,339 cells (84,330 registers, 2 macros), 66,013 um² | `make synth` |
-| Synthesis: worst setup slack, fan-out wires and layout estimate | +54.1 ps and +116.5 ps | `make synth` |
-| Layout at full size (release check): cells after synthesis and after layout, macros | 457,788 and 545,279, both RAM macros placed | `make pnr PNR_SIZE=full` |
-| Layout at full size: worst setup slack WC / BC, worst hold slack WC / BC | +477.4 ps / +1,537.4 ps, +63.6 ps / +41.7 ps | `make pnr PNR_SIZE=full` |
-| Layout at full size: hold buffers at the clock tree step and after global routing | 36,185 and 293 (13,910 and 5,758 under the earlier port clock, RTL of release 1.0) | `make pnr PNR_SIZE=full` |
+| Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 459,226 cells (84,339 registers, 2 macros), 66,030 um² | `make synth` |
+| Synthesis: worst setup slack, fan-out wires and layout estimate | +108.0 ps and +140.7 ps | `make synth` |
+| Layout at full size (release check): cells after synthesis and after layout, macros | 457,478 and 543,183, both RAM macros placed | `make pnr PNR_SIZE=full` |
+| Layout at full size: worst setup slack WC / BC, worst hold slack WC / BC | +535.4 ps / +1,539.5 ps, +58.1 ps / +39.0 ps, with both RAM macros timed at both corners | `make pnr PNR_SIZE=full` |
+| Layout at full size: hold buffers at the clock tree step and after global routing | 36,737 and 582 | `make pnr PNR_SIZE=full` |
 | Layout at full size: unrouted nets, router and final DRC violations, antenna violations | 0, 0, 0 | `make pnr PNR_SIZE=full` |
-| Layout at full size: RTL against the synthesized netlist, synthesized against the routed netlist | equivalent in 503 s with the job as committed (466 s in the run, whose job still named the reset), equivalent in 88 s (register by register) | `make pnr PNR_SIZE=full` |
-| Layout at full size: synthesized netlist from X, test `random` in RVWMO and TSO | both pass, every control output known for 10,100 and 9,601 cycles | `make pnr PNR_SIZE=full` |
-| Layout at reduced sizes (quick run): cells after synthesis and after layout | 101,397 and 116,877 | `make pnr` |
-| Layout at reduced sizes: worst setup slack WC / BC, worst hold slack WC / BC | +436.2 ps / +1,504.2 ps, +73.2 ps / +46.8 ps | `make pnr` |
-| Layout at reduced sizes: hold buffers at the clock tree step and after global routing | 5,600 and 142 (14,677 and 569 under the earlier port clock, RTL of release 1.1) | `make pnr` |
-| Layout at reduced sizes: unrouted nets, DRC violations, equivalence, gate-level tests | 0, 0, both checks equivalent, both tests pass (17,324 and 12,184 cycles with every control output known) | `make pnr` |
+| Layout at full size: RTL against the synthesized netlist, synthesized against the routed netlist | equivalent in 415 s, equivalent in 51 s (register by register) | `make pnr PNR_SIZE=full` |
+| Layout at full size: synthesized netlist from X, test `random` in RVWMO and TSO | both pass, every control output known for 10,988 and 9,674 cycles | `make pnr PNR_SIZE=full` |
+| Layout at reduced sizes (quick run): cells after synthesis and after layout | 101,754 and 117,418 | `make pnr` |
+| Layout at reduced sizes: worst setup slack WC / BC, worst hold slack WC / BC | +469.4 ps / +1,504.2 ps, +84.6 ps / +45.9 ps | `make pnr` |
+| Layout at reduced sizes: hold buffers at the clock tree step and after global routing | 5,576 and 268 | `make pnr` |
+| Layout at reduced sizes: unrouted nets, DRC violations, equivalence, gate-level tests | 0, 0, both checks equivalent, both tests pass (17,337 and 12,744 cycles with every control output known) | `make pnr` |
 
 ## Tools
 
