@@ -216,3 +216,11 @@ corruption or hangs seen in any run.
        load is counted as soon as it is written back. This costs latency on a
        trap, never a wrong value, and section 2.5 of the interface
        specification allows a count that is lower than it could be.
+   * - KW-37
+     - At BC the layout's timer leaves out one arc of the XOR2 and XNOR2 cells
+       (x1 and x2)
+     - The fast library gives these cells an A-to-Y arc with no condition
+       beside the two conditional arcs, and the slow library, which the timer
+       links first, has no such arc. The conditional arcs of both senses are
+       timed at both corners, so no path goes untimed, but the sign-off does
+       not fail on arcs that the corners do not share.
