@@ -8,34 +8,15 @@ Known Issues
 Each line names a test that fails, a target that is missed or a weakness, with
 the reason. A run that fails is reported as known, and does not fail the
 regression, only when its id in double back-quotes
-(``top.<test>.<mode>.<seed>``) opens the second cell of a KT row of the table
-in section 1.1. Every feature of the requirements is built, and no run shows
+(``top.<test>.<mode>.<seed>``) opens the second cell of a KT row in the
+failing-test table of section 1.1. Every feature of the requirements is built, and no run shows
 data corruption or a hang.
 
 1.1 Failing Tests and Missed Targets
 ------------------------------------
 
-The target below is missed. No test of the regression fails.
-
-.. list-table:: Failing tests and missed targets
-   :header-rows: 1
-   :widths: 8 40 52
-
-   * - No.
-     - Test or target
-     - Measured and cause
-   * - KT-6
-     - The whole CI run (``.ci/run``) within 30 minutes on eight cores
-     - One attempt was made in this release. On a clean clone with an empty
-       HOME on the eight cores of the idle build machine, the run passed in
-       33.2 minutes (``make test`` 1,415 s with ``make formal`` beside it,
-       ``make mutants`` 130 s, ``make coverage`` 371 s). On two cores it
-       passed in 71.9 minutes, within its two hours.
-       The work has grown with the program runs, which now commit at least
-       10,000 loads each (27 runs, about 3,300 s of CPU time against about
-       900 s before), while the top-level runs in the simulator take about
-       7,000 s. Sharing one compiled model per build saves about 17%, because
-       most of the cost is simulation rather than compilation.
+No test of the regression fails and no target is missed, so this section
+holds no table.
 
 1.2 Weaknesses
 --------------

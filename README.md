@@ -87,7 +87,7 @@ section 8).
 
 | Figure | Value | Target or make target |
 |---|---|---|
-| Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 170 pass, none fails | `make test` |
+| Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 180 pass, none fails | `make test` |
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
 | Replays per thousand committed loads, ISA-simulator programs with no invalidations, each page at a physical page drawn from the run's seed (committed loads in parentheses) | memmove 6.7 (11,990), list_walk 5.1 (10,149), store_loop 0.1 (10,123, two replays), atomic_counter 3.3 (603, two replays, its loop bound by its atomics, known issue KW-32), producer_consumer 1.9 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196) | at most 50, `make test` (`prog_rate.*`) |
@@ -99,10 +99,10 @@ section 8).
 | Two-hart resets in mid-traffic that cut an LR, SC, AMO or IO load at the head, scoreboard told by the line-write and replay read ports | 11 of 18 hart resets in the four regression runs, 10 of them after the op's first request | `make test` (`top.mp_reset*`) |
 | Lint (Verilator -Wall, slang) at full size and four-entry queues | clean | `make lint` |
 | Elaboration check (latches, loops, undriven or multiply driven nets) | clean | `make elab` |
-| Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles), unresolved flag and bound of the SQ search, split-load merge in the load pipe; search pick among groups at 16 entries | proved by k-induction (k = 2, 2, 6, 3, 3, 3, 5, 2) in 424, 1,549, 40, 410, 101, 422, 12 and 309 s, and the load pipe cover job reaches its 12 cases, in one `make formal` beside `make test` on six cores | `make formal` |
+| Formal at four-entry queues: replay rule as worded (check off), checked replay rule and store numbering (check free), LQ order, forwarding, head progress (bound 11 cycles), unresolved flag and bound of the SQ search, split-load merge in the load pipe; search pick among groups at 16 entries | proved by k-induction (k = 2, 2, 6, 3, 3, 3, 5, 2) in 278, 811, 12, 268, 91, 258, 5 and 162 s, and the load pipe cover job reaches its 12 cases, in one `make formal` beside `make test` on eight cores | `make formal` |
 | Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
-| RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,287 of 2,287), branches 99.7% (780 of 782), five exclusions, 133 runs | `make coverage` |
-| Whole CI run (lint, elab, test with formal beside it, mutants, coverage) on a clean clone with an empty HOME, eight cores, final tree | passed in 33.2 minutes (1,993 s): lint 31 s, elab 2 s, test 1,415 s with formal beside it (1,454 s), mutants 130 s, coverage 371 s; 42.7 minutes on six cores beside the two-core run | at most 30 minutes (missed, KT-6), `.ci/run` |
+| RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,293 of 2,293), branches 99.7% (784 of 786), five exclusions, 143 runs | `make coverage` |
+| Whole CI run (lint, elab, test with formal beside it, mutants, coverage) on a clean clone with an empty HOME, eight cores, final tree | passed in 19.8 minutes (1,185 s): lint 20 s, elab 2 s, test 770 s with formal beside it (812 s), mutants 70 s, coverage 277 s | at most 30 minutes, `.ci/run` |
 | Whole CI run on two cores, at the same time as the six-core run on the other cores | passed in 71.9 minutes (4,316 s): lint 27 s, elab 2 s, test 2,971 s with formal beside it, mutants 214 s, coverage 1,097 s | under two hours, `taskset -c 0,1 .ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
