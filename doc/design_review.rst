@@ -432,8 +432,8 @@ the runs that the figures come from. The review found the cases below.
    * - RV-10
      - The two-core budget was not shown, and the longer program runs add work.
      - Target risk
-     - The whole CI run was measured on two cores and on six at the same time. The two-core run meets its budget. The six-core run took 42.7 minutes, and eight cores were not measured alone (known issue KT-6).
-     - ``taskset -c 0,1 .ci/run`` (71.9 minutes), ``taskset -c 2-7 .ci/run`` (42.7 minutes)
+     - The whole CI run is measured on two cores and on eight, each on an otherwise idle machine. Both meet their budgets on the release 1.3 RTL.
+     - ``taskset -c 0,1 .ci/run`` (46.4 minutes), ``.ci/run`` on eight cores (19.8 minutes)
    * - RV-11
      - The time-out of a mutant run counts wall-clock time with the compile included, so it depends on the machine's load.
      - Flaky CI

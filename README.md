@@ -103,7 +103,7 @@ section 8).
 | Mutants, 30 drawn across the units and 10 on the address check | 39 of 40 killed, 1 proved equivalent, none waived | `make mutants` |
 | RTL line and branch coverage, top-level tests in Verilator | lines 100.0% (2,293 of 2,293), branches 99.7% (784 of 786), five exclusions, 143 runs | `make coverage` |
 | Whole CI run (lint, elab, test with formal beside it, mutants, coverage) on a clean clone with an empty HOME, eight cores, final tree | passed in 19.8 minutes (1,185 s): lint 20 s, elab 2 s, test 770 s with formal beside it (812 s), mutants 70 s, coverage 277 s | at most 30 minutes, `.ci/run` |
-| Whole CI run on two cores, at the same time as the six-core run on the other cores | passed in 71.9 minutes (4,316 s): lint 27 s, elab 2 s, test 2,971 s with formal beside it, mutants 214 s, coverage 1,097 s | under two hours, `taskset -c 0,1 .ci/run` |
+| Whole CI run on two cores of an otherwise idle machine | passed in 46.4 minutes (2,781 s): lint 25 s, elab 1 s, test 1,903 s with formal beside it (1,903 s), mutants 144 s, coverage 704 s | under two hours, `taskset -c 0,1 .ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
 | Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
 | Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 459,226 cells (84,339 registers, 2 macros), 66,030 um² | `make synth` |
