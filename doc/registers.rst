@@ -50,7 +50,7 @@ the following table.
    =====  =======  ======  ======  ==========================================================
    31:16  BLOCK    RO      0x4E42  Block code, ASCII "NB"
    15:8   MAJOR    RO      0x01    Major version
-   7:0    MINOR    RO      0x02    Minor version
+   7:0    MINOR    RO      0x03    Minor version
    =====  =======  ======  ======  ==========================================================
 
 The reset value 0x4E420103 reads as release 1.3.

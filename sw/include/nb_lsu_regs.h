@@ -28,7 +28,7 @@
 #define NB_LSU_ID_MINOR_MASK        0x000000FFu
 #define NB_LSU_ID_BLOCK             0x4E42u
 #define NB_LSU_ID_MAJOR             1u
-#define NB_LSU_ID_MINOR             2u
+#define NB_LSU_ID_MINOR             3u
 
 // ----------------------------------------------------------------------------
 // MODE
