@@ -592,9 +592,9 @@ and every load in flight is marked wrapped, exactly as for an epoch wrap. The
 marking is done whatever ACHK, so a load in flight at such a wrap also reads its
 stamps as changed, and a squash of it counts both causes.
 
-The table has ``2**GRAN_IDX_W`` entries, each a valid bit, a number and a mask of
+The table has ``2**GRAN_SET_W`` entries, each a valid bit, a number and a mask of
 the bytes written. Bit ``i`` of the index of granule ``g`` is the XOR of every
-bit ``g[j]`` with ``j mod GRAN_IDX_W == i``. A write sets the number and merges
+bit ``g[j]`` with ``j mod GRAN_SET_W == i``. A write sets the number and merges
 its bytes into the mask, unless the entry is invalid or its number lies two or
 more blocks behind, in which case the mask takes the new bytes alone. A block is
 ``2**k`` numbers with ``k = ceil(log2(SQ_DEPTH))``, and the test is
@@ -611,7 +611,7 @@ in the following table.
    Parameter         Default  Meaning
    ================  =======  ===============================================
    ``SEQ_W``         16       Width of the store sequence number
-   ``GRAN_IDX_W``    8        Granule table index width (256 entries)
+   ``GRAN_SET_W``    8        Granule table index width (256 entries)
    ================  =======  ===============================================
 
 A load reads the table at one or two granules: the granule of its first byte

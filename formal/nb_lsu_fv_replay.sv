@@ -9,7 +9,7 @@ module nb_lsu_fv_replay #(
     parameter ADDR_CHECK = 0,
     parameter EPOCH_W    = 1,
     parameter SEQ_W      = 3,
-    parameter GRAN_IDX_W = 2
+    parameter GRAN_SET_W = 2
 ) (
     input logic clk,
 
@@ -152,8 +152,8 @@ module nb_lsu_fv_replay #(
 
     // address check fields, and the dangerous stores found at the search
     logic [     PTR_W-1:0] bound          [0:3];
-    logic [GRAN_IDX_W-1:0] gran0_idx      [0:3];
-    logic [GRAN_IDX_W-1:0] gran1_idx      [0:3];
+    logic [GRAN_SET_W-1:0] gran0_idx      [0:3];
+    logic [GRAN_SET_W-1:0] gran1_idx      [0:3];
     logic [           3:0] gran1_en;
     logic [           3:0] danger;
     logic [           3:0] danger_left    [0:3];
@@ -162,7 +162,7 @@ module nb_lsu_fv_replay #(
     logic [           3:0] danger_out_gran;
     logic [           3:0] danger_out_seen;
     logic [           3:0] danger_out_gran_hi;
-    logic [GRAN_IDX_W-1:0] danger_out_idx [0:3];
+    logic [GRAN_SET_W-1:0] danger_out_idx [0:3];
     logic [           3:0] sq_resolved;
     logic [           3:0] srch_go;
     logic [           3:0] exec_hit;
@@ -207,8 +207,8 @@ module nb_lsu_fv_replay #(
     logic [          4*EPOCH_W-1:0] win_rpl;
     logic [           4*PTR_W-1:0] win_sq_pos;
     logic [           4*PTR_W-1:0] win_bound;
-    logic [      4*GRAN_IDX_W-1:0] win_gran0;
-    logic [      4*GRAN_IDX_W-1:0] win_gran1;
+    logic [      4*GRAN_SET_W-1:0] win_gran0;
+    logic [      4*GRAN_SET_W-1:0] win_gran1;
     logic [                   3:0] win_gran1_en;
     logic                          achk_en;
     logic                          seq_wrap;
@@ -253,8 +253,8 @@ module nb_lsu_fv_replay #(
             win_rpl[k*EPOCH_W+:EPOCH_W]   = rpl_stamp[e];
             win_sq_pos[k*PTR_W+:PTR_W]    = sq_pos[e];
             win_bound[k*PTR_W+:PTR_W]     = bound[e];
-            win_gran0[k*GRAN_IDX_W+:GRAN_IDX_W] = gran0_idx[e];
-            win_gran1[k*GRAN_IDX_W+:GRAN_IDX_W] = gran1_idx[e];
+            win_gran0[k*GRAN_SET_W+:GRAN_SET_W] = gran0_idx[e];
+            win_gran1[k*GRAN_SET_W+:GRAN_SET_W] = gran1_idx[e];
             win_gran1_en[k]               = gran1_en[e];
         end
     end
@@ -264,7 +264,7 @@ module nb_lsu_fv_replay #(
         .SQ_DEPTH  (SQ_DEPTH),
         .EPOCH_W   (EPOCH_W),
         .SEQ_W     (SEQ_W),
-        .GRAN_IDX_W(GRAN_IDX_W)
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_replay (
         .clk                (clk),
         .rst                (rst),
@@ -657,14 +657,14 @@ module nb_lsu_fv_replay #(
         assign gran1_en[g] = (entry_last[8:3] != {1'b0, pa[g][7:3]});
 
         nb_lsu_gran_hash #(
-            .IDX_W(GRAN_IDX_W)
+            .IDX_W(GRAN_SET_W)
         ) u_hash0 (
             .gran(`NB_GRAN_W'(pa[g][7:3])),
             .idx (gran0_idx[g])
         );
 
         nb_lsu_gran_hash #(
-            .IDX_W(GRAN_IDX_W)
+            .IDX_W(GRAN_SET_W)
         ) u_hash1 (
             .gran(`NB_GRAN_W'(entry_last[8:3])),
             .idx (gran1_idx[g])
@@ -1173,7 +1173,7 @@ module nb_lsu_fv_replay #(
         end
     end
 
-    localparam GRAN_ENTRIES = 1 << GRAN_IDX_W;
+    localparam GRAN_ENTRIES = 1 << GRAN_SET_W;
 
     logic [      3:0] cap_valid;
     logic [PTR_W-1:0] cap_ptr;
@@ -1183,14 +1183,14 @@ module nb_lsu_fv_replay #(
     logic             numbers_ok;
     logic             danger_ok;
     logic             table_ok;
-    logic [GRAN_IDX_W-1:0] head_gran_idx;
+    logic [GRAN_SET_W-1:0] head_gran_idx;
     logic [           7:0] head_first_bytes;
 
     // bytes of a split store's first pass, all in the last granule of its line
     assign head_first_bytes = 8'hff << head_first[2:0];
 
     nb_lsu_gran_hash #(
-        .IDX_W(GRAN_IDX_W)
+        .IDX_W(GRAN_SET_W)
     ) u_hash_head (
         .gran(`NB_GRAN_W'(head_first[8:3])),
         .idx (head_gran_idx)
@@ -1242,7 +1242,7 @@ module nb_lsu_fv_replay #(
             logic [     PTR_W-1:0] depth;
             logic [SEQ_W-1:0]      number;
             logic [SEQ_W-1:0]      distance;
-            logic [GRAN_IDX_W-1:0] idx;
+            logic [GRAN_SET_W-1:0] idx;
             depth    = sq_pos[i] - sq_head;
             number   = seq + SEQ_W'(depth);
             idx      = danger_out_idx[i];
@@ -1294,8 +1294,8 @@ module nb_lsu_fv_replay #(
             if (cap_valid[x] && in_queue[e] && done[e] &&
                 ((u_replay.u_store_window.cap_sq_pos_reg[x*PTR_W+:PTR_W] != sq_pos[e]) ||
                  (u_replay.u_store_window.cap_bound_reg[x*PTR_W+:PTR_W] != bound[e]) ||
-                 (u_replay.u_store_window.cap_gran0_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran0_idx[e]) ||
-                 (u_replay.u_store_window.cap_gran1_reg[x*GRAN_IDX_W+:GRAN_IDX_W] != gran1_idx[e]) ||
+                 (u_replay.u_store_window.cap_gran0_reg[x*GRAN_SET_W+:GRAN_SET_W] != gran0_idx[e]) ||
+                 (u_replay.u_store_window.cap_gran1_reg[x*GRAN_SET_W+:GRAN_SET_W] != gran1_idx[e]) ||
                  (u_replay.u_store_window.cap_gran1_en_reg[x] != gran1_en[e]) ||
                  ((x == 0) && (u_replay.u_store_window.cap_bytes_reg != load_bytes(pa[e][7:0], size[e])))))
                 capture_ok = 1'b0;

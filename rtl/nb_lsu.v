@@ -11,7 +11,7 @@ module nb_lsu #(
     parameter LFST_ENTRIES = 64,
     parameter EPOCH_W      = `NB_EPOCH_W,
     parameter SEQ_W        = `NB_SEQ_W,
-    parameter GRAN_IDX_W   = `NB_GRAN_IDX_W,
+    parameter GRAN_SET_W   = `NB_GRAN_SET_W,
     parameter LQ_IDX_W     = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W     = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W     = LQ_IDX_W + 1,
@@ -276,8 +276,8 @@ module nb_lsu #(
     wire [2*EPOCH_W-1:0]         wr_rpl;
     wire [1:0]                   wr_wrapped;
     wire [2*SQ_PTR_W-1:0]        wr_bound;
-    wire [2*GRAN_IDX_W-1:0]  wr_gran0;
-    wire [2*GRAN_IDX_W-1:0]  wr_gran1;
+    wire [2*GRAN_SET_W-1:0]  wr_gran0;
+    wire [2*GRAN_SET_W-1:0]  wr_gran1;
     wire [1:0]                   wr_gran1_en;
 
     // load pipes to store queue and store buffer
@@ -340,8 +340,8 @@ module nb_lsu #(
     // check window and replay
     wire [4*SQ_PTR_W-1:0]        win_sq_pos;
     wire [4*SQ_PTR_W-1:0]        win_bound;
-    wire [4*GRAN_IDX_W-1:0]      win_gran0;
-    wire [4*GRAN_IDX_W-1:0]      win_gran1;
+    wire [4*GRAN_SET_W-1:0]      win_gran0;
+    wire [4*GRAN_SET_W-1:0]      win_gran1;
     wire [3:0]                   win_gran1_en;
     wire [3:0]                   win_valid;
     wire [3:0]                   win_done;
@@ -544,7 +544,7 @@ module nb_lsu #(
         .LQ_DEPTH  (LQ_DEPTH),
         .SQ_DEPTH  (SQ_DEPTH),
         .EPOCH_W   (EPOCH_W),
-        .GRAN_IDX_W(GRAN_IDX_W)
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_load_pipe0 (
         .clk              (clk),
         .rst              (rst),
@@ -651,8 +651,8 @@ module nb_lsu #(
         .wr_rpl           (wr_rpl[0 +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[0]),
         .wr_bound         (wr_bound[0 +: SQ_PTR_W]),
-        .wr_gran0         (wr_gran0[0 +: GRAN_IDX_W]),
-        .wr_gran1         (wr_gran1[0 +: GRAN_IDX_W]),
+        .wr_gran0         (wr_gran0[0 +: GRAN_SET_W]),
+        .wr_gran1         (wr_gran1[0 +: GRAN_SET_W]),
         .wr_gran1_en      (wr_gran1_en[0]),
         .fault_valid      (fault_valid[0]),
         .fault_tag        (fault_tag[0 +: `NB_TAG_W]),
@@ -666,7 +666,7 @@ module nb_lsu #(
         .LQ_DEPTH  (LQ_DEPTH),
         .SQ_DEPTH  (SQ_DEPTH),
         .EPOCH_W   (EPOCH_W),
-        .GRAN_IDX_W(GRAN_IDX_W)
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_load_pipe1 (
         .clk              (clk),
         .rst              (rst),
@@ -773,8 +773,8 @@ module nb_lsu #(
         .wr_rpl           (wr_rpl[EPOCH_W +: EPOCH_W]),
         .wr_wrapped       (wr_wrapped[1]),
         .wr_bound         (wr_bound[SQ_PTR_W +: SQ_PTR_W]),
-        .wr_gran0         (wr_gran0[GRAN_IDX_W +: GRAN_IDX_W]),
-        .wr_gran1         (wr_gran1[GRAN_IDX_W +: GRAN_IDX_W]),
+        .wr_gran0         (wr_gran0[GRAN_SET_W +: GRAN_SET_W]),
+        .wr_gran1         (wr_gran1[GRAN_SET_W +: GRAN_SET_W]),
         .wr_gran1_en      (wr_gran1_en[1]),
         .fault_valid      (fault_valid[1]),
         .fault_tag        (fault_tag[`NB_TAG_W +: `NB_TAG_W]),
@@ -791,7 +791,7 @@ module nb_lsu #(
         .LQ_DEPTH  (LQ_DEPTH),
         .SQ_DEPTH  (SQ_DEPTH),
         .EPOCH_W   (EPOCH_W),
-        .GRAN_IDX_W(GRAN_IDX_W)
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_load_queue (
         .clk            (clk),
         .rst            (rst),
@@ -1027,7 +1027,7 @@ module nb_lsu #(
         .SQ_DEPTH  (SQ_DEPTH),
         .EPOCH_W   (EPOCH_W),
         .SEQ_W     (SEQ_W),
-        .GRAN_IDX_W(GRAN_IDX_W)
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_replay (
         .clk                 (clk),
         .rst                 (rst),

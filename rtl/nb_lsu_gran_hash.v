@@ -4,7 +4,7 @@
 `include "nb_lsu_defs.vh"
 
 module nb_lsu_gran_hash #(
-    parameter IDX_W = `NB_GRAN_IDX_W
+    parameter IDX_W = `NB_GRAN_SET_W
 ) (
     input  wire [`NB_GRAN_W-1:0] gran,
     output reg  [     IDX_W-1:0] idx

@@ -14,7 +14,7 @@ module nb_lsu_load_pipe #(
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     // verilator lint_on UNUSEDPARAM
     parameter SQ_PTR_W = SQ_IDX_W + 1,
-    parameter GRAN_IDX_W = `NB_GRAN_IDX_W
+    parameter GRAN_SET_W = `NB_GRAN_SET_W
 ) (
     input wire clk,
     input wire rst,
@@ -145,8 +145,8 @@ module nb_lsu_load_pipe #(
     output wire [       EPOCH_W-1:0] wr_rpl,
     output wire                      wr_wrapped,
     output wire [      SQ_PTR_W-1:0] wr_bound,
-    output wire [    GRAN_IDX_W-1:0] wr_gran0,
-    output wire [    GRAN_IDX_W-1:0] wr_gran1,
+    output wire [    GRAN_SET_W-1:0] wr_gran0,
+    output wire [    GRAN_SET_W-1:0] wr_gran1,
     output wire                      wr_gran1_en,
 
     // fault report and counters
@@ -421,7 +421,7 @@ module nb_lsu_load_pipe #(
         .LQ_IDX_W(LQ_IDX_W),
         .SQ_IDX_W(SQ_IDX_W),
         .SQ_PTR_W(SQ_PTR_W),
-        .GRAN_IDX_W(GRAN_IDX_W)
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_merge (
         .clk            (clk),
         .rst            (rst),

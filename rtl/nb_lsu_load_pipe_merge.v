@@ -10,7 +10,7 @@ module nb_lsu_load_pipe_merge #(
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W = $clog2(SQ_DEPTH),
     parameter SQ_PTR_W = SQ_IDX_W + 1,
-    parameter GRAN_IDX_W = `NB_GRAN_IDX_W
+    parameter GRAN_SET_W = `NB_GRAN_SET_W
 ) (
     input wire clk,
     input wire rst,
@@ -112,8 +112,8 @@ module nb_lsu_load_pipe_merge #(
     output wire [       EPOCH_W-1:0] wr_rpl,
     output wire                      wr_wrapped,
     output wire [      SQ_PTR_W-1:0] wr_bound,
-    output wire [    GRAN_IDX_W-1:0] wr_gran0,
-    output wire [    GRAN_IDX_W-1:0] wr_gran1,
+    output wire [    GRAN_SET_W-1:0] wr_gran0,
+    output wire [    GRAN_SET_W-1:0] wr_gran1,
     output wire                      wr_gran1_en,
 
     // fault report and counters
@@ -565,14 +565,14 @@ module nb_lsu_load_pipe_merge #(
     assign wr_gran1_en = l3_split_reg | (first_end > 4'd8);
 
     nb_lsu_gran_hash #(
-        .IDX_W(GRAN_IDX_W)
+        .IDX_W(GRAN_SET_W)
     ) u_hash0 (
         .gran(gran0),
         .idx (wr_gran0)
     );
 
     nb_lsu_gran_hash #(
-        .IDX_W(GRAN_IDX_W)
+        .IDX_W(GRAN_SET_W)
     ) u_hash1 (
         .gran(gran1),
         .idx (wr_gran1)

@@ -11,7 +11,7 @@ module nb_lsu_load_queue #(
     parameter SQ_IDX_W = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     parameter SQ_PTR_W = SQ_IDX_W + 1,
-    parameter GRAN_IDX_W = `NB_GRAN_IDX_W
+    parameter GRAN_SET_W = `NB_GRAN_SET_W
 ) (
     input wire clk,
     input wire rst,
@@ -93,8 +93,8 @@ module nb_lsu_load_queue #(
     input wire [       2*EPOCH_W-1:0] wr_rpl,
     input wire [                 1:0] wr_wrapped,
     input wire [      2*SQ_PTR_W-1:0] wr_bound,
-    input wire [    2*GRAN_IDX_W-1:0] wr_gran0,
-    input wire [    2*GRAN_IDX_W-1:0] wr_gran1,
+    input wire [    2*GRAN_SET_W-1:0] wr_gran0,
+    input wire [    2*GRAN_SET_W-1:0] wr_gran1,
     input wire [                 1:0] wr_gran1_en,
 
     // wake events
@@ -127,8 +127,8 @@ module nb_lsu_load_queue #(
     output wire [     4*EPOCH_W-1:0] win_rpl,
     output wire [    4*SQ_PTR_W-1:0] win_sq_pos,
     output wire [    4*SQ_PTR_W-1:0] win_bound,
-    output wire [  4*GRAN_IDX_W-1:0] win_gran0,
-    output wire [  4*GRAN_IDX_W-1:0] win_gran1,
+    output wire [  4*GRAN_SET_W-1:0] win_gran0,
+    output wire [  4*GRAN_SET_W-1:0] win_gran1,
     output wire [               3:0] win_gran1_en,
 
     // detail of the entry at chk_ptr
@@ -408,7 +408,7 @@ module nb_lsu_load_queue #(
         .LQ_IDX_W  (LQ_IDX_W),
         .LQ_PTR_W  (LQ_PTR_W),
         .SQ_PTR_W  (SQ_PTR_W),
-        .GRAN_IDX_W(GRAN_IDX_W)
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_window (
         .clk         (clk),
         .rst         (rst),

@@ -9,7 +9,7 @@ module nb_lsu_load_queue_window #(
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     parameter SQ_PTR_W = 7,
-    parameter GRAN_IDX_W = `NB_GRAN_IDX_W
+    parameter GRAN_SET_W = `NB_GRAN_SET_W
 ) (
     input wire clk,
     input wire rst,
@@ -32,8 +32,8 @@ module nb_lsu_load_queue_window #(
     input wire [     2*EPOCH_W-1:0] wr_rpl,
     input wire [               1:0] wr_wrapped,
     input wire [    2*SQ_PTR_W-1:0] wr_bound,
-    input wire [  2*GRAN_IDX_W-1:0] wr_gran0,
-    input wire [  2*GRAN_IDX_W-1:0] wr_gran1,
+    input wire [  2*GRAN_SET_W-1:0] wr_gran0,
+    input wire [  2*GRAN_SET_W-1:0] wr_gran1,
     input wire [               1:0] wr_gran1_en,
     input wire                      any_wrap,
 
@@ -61,8 +61,8 @@ module nb_lsu_load_queue_window #(
     output wire [     4*EPOCH_W-1:0] win_rpl,
     output wire [    4*SQ_PTR_W-1:0] win_sq_pos,
     output wire [    4*SQ_PTR_W-1:0] win_bound,
-    output wire [  4*GRAN_IDX_W-1:0] win_gran0,
-    output wire [  4*GRAN_IDX_W-1:0] win_gran1,
+    output wire [  4*GRAN_SET_W-1:0] win_gran0,
+    output wire [  4*GRAN_SET_W-1:0] win_gran1,
     output wire [               3:0] win_gran1_en,
     output wire [      LQ_IDX_W-1:0] det_idx
 );
@@ -128,8 +128,8 @@ module nb_lsu_load_queue_window #(
     reg [     EPOCH_W-1:0] fill_reg     [0:LQ_DEPTH-1];
     reg [     EPOCH_W-1:0] rpl_reg      [0:LQ_DEPTH-1];
     reg [    SQ_PTR_W-1:0] bound_reg    [0:LQ_DEPTH-1];
-    reg [  GRAN_IDX_W-1:0] gran0_reg    [0:LQ_DEPTH-1];
-    reg [  GRAN_IDX_W-1:0] gran1_reg    [0:LQ_DEPTH-1];
+    reg [  GRAN_SET_W-1:0] gran0_reg    [0:LQ_DEPTH-1];
+    reg [  GRAN_SET_W-1:0] gran1_reg    [0:LQ_DEPTH-1];
     reg [    LQ_DEPTH-1:0] gran1_en_reg;
     reg [    LQ_DEPTH-1:0] wr_hit       [         0:1];
 
@@ -163,8 +163,8 @@ module nb_lsu_load_queue_window #(
                     fill_reg[i]     <= wr_fill[p*EPOCH_W+:EPOCH_W];
                     rpl_reg[i]      <= wr_rpl[p*EPOCH_W+:EPOCH_W];
                     bound_reg[i]    <= wr_bound[p*SQ_PTR_W+:SQ_PTR_W];
-                    gran0_reg[i]    <= wr_gran0[p*GRAN_IDX_W+:GRAN_IDX_W];
-                    gran1_reg[i]    <= wr_gran1[p*GRAN_IDX_W+:GRAN_IDX_W];
+                    gran0_reg[i]    <= wr_gran0[p*GRAN_SET_W+:GRAN_SET_W];
+                    gran1_reg[i]    <= wr_gran1[p*GRAN_SET_W+:GRAN_SET_W];
                     gran1_en_reg[i] <= wr_gran1_en[p];
                 end
             end
@@ -293,8 +293,8 @@ module nb_lsu_load_queue_window #(
     // by the next pointer without touching the rest of the window.
     reg [  4*SQ_PTR_W-1:0] win_sq_pos_r;
     reg [  4*SQ_PTR_W-1:0] win_bound_r;
-    reg [4*GRAN_IDX_W-1:0] win_gran0_r;
-    reg [4*GRAN_IDX_W-1:0] win_gran1_r;
+    reg [4*GRAN_SET_W-1:0] win_gran0_r;
+    reg [4*GRAN_SET_W-1:0] win_gran1_r;
     reg [             3:0] win_gran1_en_r;
 
     always @* begin : win_check_comb
@@ -303,8 +303,8 @@ module nb_lsu_load_queue_window #(
         for (k = 0; k < 4; k = k + 1) begin
             win_sq_pos_r[k*SQ_PTR_W+:SQ_PTR_W]    = {SQ_PTR_W{1'b0}};
             win_bound_r[k*SQ_PTR_W+:SQ_PTR_W]     = {SQ_PTR_W{1'b0}};
-            win_gran0_r[k*GRAN_IDX_W+:GRAN_IDX_W] = {GRAN_IDX_W{1'b0}};
-            win_gran1_r[k*GRAN_IDX_W+:GRAN_IDX_W] = {GRAN_IDX_W{1'b0}};
+            win_gran0_r[k*GRAN_SET_W+:GRAN_SET_W] = {GRAN_SET_W{1'b0}};
+            win_gran1_r[k*GRAN_SET_W+:GRAN_SET_W] = {GRAN_SET_W{1'b0}};
             win_gran1_en_r[k]                     = 1'b0;
             for (i = 0; i < LQ_DEPTH; i = i + 1) begin
                 if (win_hot[k][i]) begin
@@ -312,10 +312,10 @@ module nb_lsu_load_queue_window #(
                                                          entry_sq_pos[i*SQ_PTR_W+:SQ_PTR_W];
                     win_bound_r[k*SQ_PTR_W+:SQ_PTR_W] = win_bound_r[k*SQ_PTR_W+:SQ_PTR_W] |
                                                         bound_reg[i];
-                    win_gran0_r[k*GRAN_IDX_W+:GRAN_IDX_W] =
-                        win_gran0_r[k*GRAN_IDX_W+:GRAN_IDX_W] | gran0_reg[i];
-                    win_gran1_r[k*GRAN_IDX_W+:GRAN_IDX_W] =
-                        win_gran1_r[k*GRAN_IDX_W+:GRAN_IDX_W] | gran1_reg[i];
+                    win_gran0_r[k*GRAN_SET_W+:GRAN_SET_W] =
+                        win_gran0_r[k*GRAN_SET_W+:GRAN_SET_W] | gran0_reg[i];
+                    win_gran1_r[k*GRAN_SET_W+:GRAN_SET_W] =
+                        win_gran1_r[k*GRAN_SET_W+:GRAN_SET_W] | gran1_reg[i];
                     win_gran1_en_r[k] = win_gran1_en_r[k] | gran1_en_reg[i];
                 end
             end

@@ -8,7 +8,7 @@ module nb_lsu_replay #(
     parameter SQ_DEPTH   = 64,
     parameter EPOCH_W    = `NB_EPOCH_W,
     parameter SEQ_W      = `NB_SEQ_W,
-    parameter GRAN_IDX_W = `NB_GRAN_IDX_W,
+    parameter GRAN_SET_W = `NB_GRAN_SET_W,
     parameter LQ_IDX_W   = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W   = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W   = LQ_IDX_W + 1,
@@ -72,8 +72,8 @@ module nb_lsu_replay #(
     input wire [     4*EPOCH_W-1:0] win_rpl,
     input wire [    4*SQ_PTR_W-1:0] win_sq_pos,
     input wire [    4*SQ_PTR_W-1:0] win_bound,
-    input wire [  4*GRAN_IDX_W-1:0] win_gran0,
-    input wire [  4*GRAN_IDX_W-1:0] win_gran1,
+    input wire [  4*GRAN_SET_W-1:0] win_gran0,
+    input wire [  4*GRAN_SET_W-1:0] win_gran1,
     input wire [               3:0] win_gran1_en,
 
     // detail of the entry at rpl_ptr
@@ -474,7 +474,7 @@ module nb_lsu_replay #(
         .LQ_DEPTH  (LQ_DEPTH),
         .SQ_DEPTH  (SQ_DEPTH),
         .SEQ_W     (SEQ_W),
-        .GRAN_IDX_W(GRAN_IDX_W),
+        .GRAN_SET_W(GRAN_SET_W),
         .LQ_IDX_W  (LQ_IDX_W),
         .SQ_IDX_W  (SQ_IDX_W),
         .LQ_PTR_W  (LQ_PTR_W),

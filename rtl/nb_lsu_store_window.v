@@ -7,7 +7,7 @@ module nb_lsu_store_window #(
     parameter LQ_DEPTH   = 96,
     parameter SQ_DEPTH   = 64,
     parameter SEQ_W      = `NB_SEQ_W,
-    parameter GRAN_IDX_W = `NB_GRAN_IDX_W,
+    parameter GRAN_SET_W = `NB_GRAN_SET_W,
     parameter LQ_IDX_W   = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W   = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W   = LQ_IDX_W + 1,
@@ -33,8 +33,8 @@ module nb_lsu_store_window #(
     input wire [             3:0] win_ready,
     input wire [  4*SQ_PTR_W-1:0] win_sq_pos,
     input wire [  4*SQ_PTR_W-1:0] win_bound,
-    input wire [4*GRAN_IDX_W-1:0] win_gran0,
-    input wire [4*GRAN_IDX_W-1:0] win_gran1,
+    input wire [4*GRAN_SET_W-1:0] win_gran0,
+    input wire [4*GRAN_SET_W-1:0] win_gran1,
     input wire [             3:0] win_gran1_en,
     input wire [            15:0] first_bytes,
 
@@ -46,7 +46,7 @@ module nb_lsu_store_window #(
     // ========================================================================
     // Local parameters
     // ========================================================================
-    localparam GRAN_ENTRIES = 1 << GRAN_IDX_W;
+    localparam GRAN_ENTRIES = 1 << GRAN_SET_W;
     localparam GRANS_PER_LINE = `NB_LINE_BYTES / 8;
     localparam GRAN_OFF_W = $clog2(GRANS_PER_LINE);
     localparam BLOCK_SH = $clog2(SQ_DEPTH);
@@ -100,8 +100,8 @@ module nb_lsu_store_window #(
     wire [               7:0] bytes_b;
     wire [    `NB_GRAN_W-1:0] wr_gran_a;
     wire [    `NB_GRAN_W-1:0] wr_gran_b;
-    wire [    GRAN_IDX_W-1:0] wr_idx_a;
-    wire [    GRAN_IDX_W-1:0] wr_idx_b;
+    wire [    GRAN_SET_W-1:0] wr_idx_a;
+    wire [    GRAN_SET_W-1:0] wr_idx_b;
     wire                      wr_en;
 
     // A single store touches at most two neighbouring granules of its line
@@ -132,14 +132,14 @@ module nb_lsu_store_window #(
     assign wr_en     = live && drn_fire && drn_writes && (|gran_written);
 
     nb_lsu_gran_hash #(
-        .IDX_W(GRAN_IDX_W)
+        .IDX_W(GRAN_SET_W)
     ) u_hash_a (
         .gran(wr_gran_a),
         .idx (wr_idx_a)
     );
 
     nb_lsu_gran_hash #(
-        .IDX_W(GRAN_IDX_W)
+        .IDX_W(GRAN_SET_W)
     ) u_hash_b (
         .gran(wr_gran_b),
         .idx (wr_idx_b)
@@ -164,7 +164,7 @@ module nb_lsu_store_window #(
     genvar e;
     generate
         for (e = 0; e < GRAN_ENTRIES; e = e + 1) begin : g_entry
-            localparam [GRAN_IDX_W-1:0] INDEX = e;
+            localparam [GRAN_SET_W-1:0] INDEX = e;
 
             wire       write_here;
             wire [7:0] bytes_new;
@@ -213,8 +213,8 @@ module nb_lsu_store_window #(
     reg [    LQ_PTR_W-1:0] cap_ptr_reg;
     reg [  4*SQ_PTR_W-1:0] cap_sq_pos_reg;
     reg [  4*SQ_PTR_W-1:0] cap_bound_reg;
-    reg [4*GRAN_IDX_W-1:0] cap_gran0_reg;
-    reg [4*GRAN_IDX_W-1:0] cap_gran1_reg;
+    reg [4*GRAN_SET_W-1:0] cap_gran0_reg;
+    reg [4*GRAN_SET_W-1:0] cap_gran1_reg;
     reg [             3:0] cap_gran1_en_reg;
     reg [            15:0] cap_bytes_reg;
 
@@ -254,8 +254,8 @@ module nb_lsu_store_window #(
             wire [  SQ_PTR_W-1:0] bound;
             wire [     SEQ_W-1:0] base;
             wire                  no_wrap;
-            wire [GRAN_IDX_W-1:0] idx0;
-            wire [GRAN_IDX_W-1:0] idx1;
+            wire [GRAN_SET_W-1:0] idx0;
+            wire [GRAN_SET_W-1:0] idx1;
             wire [     SEQ_W-1:0] num0;
             wire [     SEQ_W-1:0] num1;
             wire                  in0;
@@ -266,8 +266,8 @@ module nb_lsu_store_window #(
             assign bound = cap_bound_reg[s*SQ_PTR_W+:SQ_PTR_W];
             assign base = seq_reg - {{(SEQ_W - SQ_PTR_W) {1'b0}}, bound};
             assign no_wrap = (base <= seq_last_reg);
-            assign idx0 = cap_gran0_reg[s*GRAN_IDX_W+:GRAN_IDX_W];
-            assign idx1 = cap_gran1_reg[s*GRAN_IDX_W+:GRAN_IDX_W];
+            assign idx0 = cap_gran0_reg[s*GRAN_SET_W+:GRAN_SET_W];
+            assign idx1 = cap_gran1_reg[s*GRAN_SET_W+:GRAN_SET_W];
             assign num0 = tbl_num_reg[idx0];
             assign num1 = tbl_num_reg[idx1];
 

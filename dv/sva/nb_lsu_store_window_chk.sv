@@ -4,7 +4,7 @@
 
 module nb_lsu_store_window_chk #(
     parameter SEQ_W        = 16,
-    parameter GRAN_IDX_W   = 8,
+    parameter GRAN_SET_W   = 8,
     parameter GRAN_ENTRIES = 256
 ) (
     input logic                    clk,
@@ -16,8 +16,8 @@ module nb_lsu_store_window_chk #(
     input logic [             2:0] gran_first,
     input logic [             2:0] gran_last,
     input logic                    wr_en,
-    input logic [  GRAN_IDX_W-1:0] wr_idx_a,
-    input logic [  GRAN_IDX_W-1:0] wr_idx_b,
+    input logic [  GRAN_SET_W-1:0] wr_idx_a,
+    input logic [  GRAN_SET_W-1:0] wr_idx_b,
     input logic [             7:0] bytes_a,
     input logic [             7:0] bytes_b,
     input logic [       SEQ_W-1:0] seq_reg,
@@ -114,7 +114,7 @@ endmodule
 
 bind nb_lsu_store_window nb_lsu_store_window_chk #(
     .SEQ_W       (SEQ_W),
-    .GRAN_IDX_W  (GRAN_IDX_W),
+    .GRAN_SET_W  (GRAN_SET_W),
     .GRAN_ENTRIES(GRAN_ENTRIES)
 ) u_store_window_chk (
     .clk          (clk),

@@ -24,8 +24,8 @@
 `ifndef NB_TB_SEQ_W
 `define NB_TB_SEQ_W        `NB_SEQ_W
 `endif
-`ifndef NB_TB_GRAN_IDX_W
-`define NB_TB_GRAN_IDX_W   `NB_GRAN_IDX_W
+`ifndef NB_TB_GRAN_SET_W
+`define NB_TB_GRAN_SET_W   `NB_GRAN_SET_W
 `endif
 
 `define NB_TB_LQ_IDX_W     $clog2(`NB_TB_LQ_DEPTH)

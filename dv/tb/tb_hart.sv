@@ -16,7 +16,7 @@ module tb_hart (
       .SB_ENTRIES(`NB_TB_SB_ENTRIES),
       .EPOCH_W   (`NB_TB_EPOCH_W),
       .SEQ_W     (`NB_TB_SEQ_W),
-      .GRAN_IDX_W(`NB_TB_GRAN_IDX_W)
+      .GRAN_SET_W(`NB_TB_GRAN_SET_W)
   ) dut (
       .clk                     (clk),
       .rst                     (lsu_if.rst),

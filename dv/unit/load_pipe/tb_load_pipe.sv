@@ -16,7 +16,7 @@ module tb_load_pipe #(
     localparam HIST = 16;
     localparam PAGE_BYTES = 4096;
     localparam LINE_BYTES = 64;
-    localparam GIDX_W = `NB_GRAN_IDX_W;
+    localparam GIDX_W = `NB_GRAN_SET_W;
     localparam int NOW_NONE = 0;
     localparam int NOW_WALK = 1;
     localparam int NOW_LEFT = 2;

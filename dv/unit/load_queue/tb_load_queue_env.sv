@@ -21,7 +21,7 @@ module tb_load_queue_env #(
     localparam int LQ_PTR_W = LQ_IDX_W + 1;
     localparam int SQ_PTR_W = SQ_IDX_W + 1;
     localparam int MSHR_IDS = (SQ_PTR_W < 4) ? (1 << SQ_PTR_W) : 8;
-    localparam int GIDX_W = `NB_GRAN_IDX_W;
+    localparam int GIDX_W = `NB_GRAN_SET_W;
     localparam int BUCKET_W = `NB_BUCKET_W;
 
     localparam int EXE_PEND = 0;

@@ -141,7 +141,7 @@ module tb_replay;
         .SQ_DEPTH  (SQD),
         .EPOCH_W   (EW),
         .SEQ_W     (SW),
-        .GRAN_IDX_W(GIW)
+        .GRAN_SET_W(GIW)
     ) dut (
         .clk                (clk),
         .rst                (rst),
