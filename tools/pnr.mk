@@ -196,7 +196,7 @@ PNR_GATE_DEFINES := -DNB_TB_LQ_DEPTH=$(PNR_LQ_DEPTH) -DNB_TB_SQ_DEPTH=$(PNR_SQ_D
 
 PNR_GATE_PARAMS  := parameter LQ_DEPTH = $(PNR_LQ_DEPTH), parameter SQ_DEPTH = $(PNR_SQ_DEPTH), \
                     parameter SB_ENTRIES = $(PNR_SB_ENTRIES), parameter EPOCH_W = $(PNR_EPOCH_W), \
-                    parameter SEQ_W = 16, parameter GRAN_IDX_W = 8, \
+                    parameter SEQ_W = 16, parameter GRAN_SET_W = 8, \
                     parameter LQ_IDX_W = $$clog2(LQ_DEPTH), parameter SQ_IDX_W = $$clog2(SQ_DEPTH)
 
 $(PNR_GATE_DIR)/gate.f: $(PNR_SYNTH_NET) pnr/nb_lsu_known_chk.sv
