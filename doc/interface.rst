@@ -584,26 +584,38 @@ the value of a ``SEQ_W``-bit counter, which is zero after reset and advances by
 one for every entry that leaves, whatever its kind (store, IO store, SC, AMO,
 FENCE.TSO or a faulted entry). An entry that writes memory (store, IO store, SC
 and AMO, but not FENCE.TSO or a faulted entry) also writes its number into a
-granule table, at the entry of every 8-byte granule (``PA[47:3]``) in which it
+granule table, for every 8-byte granule (``PA[47:3]``) in which it
 writes a byte. A store that crosses a line does this on each of its two passes,
-with one number. When the counter steps from all ones to zero, every table
-entry is invalidated, the invalidation winning over a write in the same cycle,
+with one number. When the counter steps from all ones to zero, every way and
+evicted number of the table is invalidated, the invalidation winning over a write in the same cycle,
 and every load in flight is marked wrapped, exactly as for an epoch wrap. The
 marking is done whatever ACHK, so a load in flight at such a wrap also reads its
 stamps as changed, and a squash of it counts both causes.
 
-The table has ``2**GRAN_SET_W`` entries, each a valid bit, a number and a mask of
-the bytes written. Bit ``i`` of the index of granule ``g`` is the XOR of every
-bit ``g[j]`` with ``j mod GRAN_SET_W == i``. A write sets the number and merges
-its bytes into the mask, unless the entry is invalid or its number lies two or
-more blocks behind, in which case the mask takes the new bytes alone. A block is
-``2**k`` numbers with ``k = ceil(log2(SQ_DEPTH))``, and the test is
-``((N >> k) - (n >> k)) mod 2**g >= 2`` for the new number ``N``, the entry's
+The table has ``2**GRAN_SET_W`` sets of two ways. Each way holds a valid bit, a
+tag, a number and a mask of the bytes written, and each set also holds an
+evicted number with its own valid bit and a bit that names the way written
+last. Bit ``i`` of the set index of granule ``g`` is the XOR of every bit
+``g[j]`` with ``j mod GRAN_SET_W == i``, and its tag is ``g[44:GRAN_SET_W]``,
+so the set and the tag name the granule exactly. ``GRAN_SET_W`` is at least 3,
+so the two granules written by one pass, which lie in one line, fall in
+different sets.
+
+A write of granule ``g`` goes to the way of its set that holds its tag, when
+one is valid. Otherwise it takes an invalid way (way 0 first), or else the way
+not written last. When that way was valid, its number becomes the set's
+evicted number, which is marked valid. The number of a way only grows between
+two counter wraps, so the evicted number is never older than the one it
+replaces. The way written takes the tag and the new number, and becomes the
+way written last. In a way that held the tag, the write merges its bytes into
+the mask, unless the way's number lies two or more blocks behind, in which
+case the mask takes the new bytes alone, as in a way that took a new tag. A
+block is ``2**k`` numbers with ``k = ceil(log2(SQ_DEPTH))``, and the test is
+``((N >> k) - (n >> k)) mod 2**g >= 2`` for the new number ``N``, the way's
 number ``n`` and ``g = min(4, SEQ_W - k)`` (with ``g < 2`` the mask is always
-merged). Bytes are
-dropped only from stores at least ``SQ_DEPTH`` numbers older than ``N``, which
-no load still to be checked can reach. The parameters of the check are listed
-in the following table.
+merged). Bytes are dropped only from stores at least ``SQ_DEPTH`` numbers older
+than ``N``, which no load still to be checked can reach. The parameters of the
+check are listed in the following table.
 
 .. table:: Address check parameters
 
@@ -611,7 +623,8 @@ in the following table.
    Parameter         Default  Meaning
    ================  =======  ===============================================
    ``SEQ_W``         16       Width of the store sequence number
-   ``GRAN_SET_W``    8        Granule table index width (256 entries)
+   ``GRAN_SET_W``    6        Granule table set index width (64 sets of two
+                              ways, 128 granules)
    ================  =======  ===============================================
 
 A load reads the table at one or two granules: the granule of its first byte
@@ -627,13 +640,15 @@ of its two halves and the OR of their unresolved flags.
 With ACHK set, a load whose unresolved flag is set is held at the check pointer,
 neither passed nor read, until every older store has left the SQ. It is decided
 no earlier than the cycle after the one in which the SQ head reaches ``P``. Its
-unresolved term is then true only when the load is marked wrapped, or when a
-valid table entry of one of its granules holds a number ``n`` with
+unresolved term is then true only when the load is marked wrapped, or when one
+of its granules meets one of two tests. In the first, a valid way of the
+granule's set holds its tag, a number ``n`` with
 ``1 <= (S - n) mod 2**SEQ_W <= d``, where ``S`` is the counter value at the
-decision (the number that the entry at ``P`` will take), and whose mask shares a
-byte with the load's bytes in that granule. The byte test applies to a load that
-was first in the check window when its entries were read. For any other load a
-write to any byte of the granule counts. The filter code then applies as in
+decision (the number that the entry at ``P`` will take), and a mask that shares
+a byte with the load's bytes in that granule. In the second, the set's evicted
+number is valid and lies inside the same bound. The byte test applies to a load
+that was first in the check window when its entries were read. For any other
+load a write to any byte of the granule counts. The filter code then applies as in
 section 5.1 with that term in place of the flag. The same term
 selects the squash cause and decides whether a mismatch trains the predictor.
 Loads without the flag, and every load while ACHK is clear, are decided as in
@@ -644,8 +659,14 @@ only through an older store that was unresolved at the load's search and younger
 than the store it forwarded from. Such a store has left the SQ before the
 decision and has written every granule it touches with a number inside the
 load's bound and its bytes in the mask, and no younger store can leave before
-the load commits. Granules that share a table entry, bytes merged from older
-stores, and whole-granule tests only cost replays.
+the load commits. At the decision the granule is either still in a way of its
+set, with its tag, a number at least as young and those bytes in the mask, or
+it was evicted since, and then the evicted number is at least the store's
+number and older than ``S``, so inside the bound. A store to another granule
+therefore makes a load replay only when the way that it evicted from the load's
+set had been written inside the load's bound, which takes three granules of
+one set written within ``d`` numbers. Such evictions, bytes merged from older
+stores and whole-granule tests only cost replays.
 
 ACHK is read at the decision, like the filter code, and a write takes effect in
 the cycle after its APB access phase. This is safe because the counter, the
@@ -676,7 +697,8 @@ The check meets other requests in the cases below.
    =============================================  ==============================================
    Case                                           Outcome
    =============================================  ==============================================
-   Counter wrap and a table write in one cycle    Every entry is invalid afterwards.
+   Counter wrap and a table write in one cycle    Every way and evicted number is invalid
+                                                  afterwards.
    Last older store leaves the SQ                 The load is decided at the earliest in the
                                                   cycle after the SQ head reaches ``P``.
    ACHK written while flagged loads wait          Each load is decided with the bit in force
