@@ -193,6 +193,11 @@ module nb_lsu #(
 );
 
     // ========================================================================
+    // Local parameters
+    // ========================================================================
+    localparam GRAN_TAG_W = `NB_GRAN_W - GRAN_SET_W;
+
+    // ========================================================================
     // Interconnect
     // ========================================================================
 
@@ -343,6 +348,8 @@ module nb_lsu #(
     wire [4*GRAN_SET_W-1:0]      win_gran0;
     wire [4*GRAN_SET_W-1:0]      win_gran1;
     wire [3:0]                   win_gran1_en;
+    wire [4*GRAN_TAG_W-1:0]      win_tag0;
+    wire [4*GRAN_TAG_W-1:0]      win_tag1;
     wire [3:0]                   win_valid;
     wire [3:0]                   win_done;
     wire [3:0]                   win_nocheck;
@@ -894,6 +901,8 @@ module nb_lsu #(
         .win_gran0      (win_gran0),
         .win_gran1      (win_gran1),
         .win_gran1_en   (win_gran1_en),
+        .win_tag0       (win_tag0),
+        .win_tag1       (win_tag1),
         .det_tag        (det_tag),
         .det_pa         (det_pa),
         .det_pa_hi      (det_pa_hi),
@@ -1082,6 +1091,8 @@ module nb_lsu #(
         .win_gran0           (win_gran0),
         .win_gran1           (win_gran1),
         .win_gran1_en        (win_gran1_en),
+        .win_tag0            (win_tag0),
+        .win_tag1            (win_tag1),
         .det_tag             (det_tag),
         .det_pa              (det_pa),
         .det_pa_hi           (det_pa_hi),

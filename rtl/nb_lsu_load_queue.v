@@ -11,7 +11,8 @@ module nb_lsu_load_queue #(
     parameter SQ_IDX_W = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     parameter SQ_PTR_W = SQ_IDX_W + 1,
-    parameter GRAN_SET_W = `NB_GRAN_SET_W
+    parameter GRAN_SET_W = `NB_GRAN_SET_W,
+    parameter GRAN_TAG_W = `NB_GRAN_W - GRAN_SET_W
 ) (
     input wire clk,
     input wire rst,
@@ -130,6 +131,8 @@ module nb_lsu_load_queue #(
     output wire [  4*GRAN_SET_W-1:0] win_gran0,
     output wire [  4*GRAN_SET_W-1:0] win_gran1,
     output wire [               3:0] win_gran1_en,
+    output wire [  4*GRAN_TAG_W-1:0] win_tag0,
+    output wire [  4*GRAN_TAG_W-1:0] win_tag1,
 
     // detail of the entry at chk_ptr
     output wire [     `NB_TAG_W-1:0] det_tag,
@@ -206,6 +209,7 @@ module nb_lsu_load_queue #(
     wire [           LQ_DEPTH-1:0] entry_aq;
     wire [           LQ_DEPTH-1:0] entry_rl;
     wire [  LQ_DEPTH*`NB_PA_W-1:0] entry_pa;
+    wire [LQ_DEPTH*`NB_LINE_W-1:0] entry_pa_hi;
     wire [  LQ_DEPTH*SQ_PTR_W-1:0] entry_sq_pos;
     wire [           LQ_DEPTH-1:0] entry_pred_valid;
     wire [  LQ_DEPTH*SQ_PTR_W-1:0] entry_pred_sq;
@@ -281,6 +285,7 @@ module nb_lsu_load_queue #(
         .entry_aq        (entry_aq),
         .entry_rl        (entry_rl),
         .entry_pa        (entry_pa),
+        .entry_pa_hi     (entry_pa_hi),
         .entry_sq_pos    (entry_sq_pos),
         .entry_pred_valid(entry_pred_valid),
         .entry_pred_sq   (entry_pred_sq),
@@ -408,7 +413,8 @@ module nb_lsu_load_queue #(
         .LQ_IDX_W  (LQ_IDX_W),
         .LQ_PTR_W  (LQ_PTR_W),
         .SQ_PTR_W  (SQ_PTR_W),
-        .GRAN_SET_W(GRAN_SET_W)
+        .GRAN_SET_W(GRAN_SET_W),
+        .GRAN_TAG_W(GRAN_TAG_W)
     ) u_window (
         .clk         (clk),
         .rst         (rst),
@@ -437,6 +443,8 @@ module nb_lsu_load_queue #(
         .entry_io    (entry_io),
         .entry_fault (entry_fault),
         .entry_sq_pos(entry_sq_pos),
+        .entry_pa    (entry_pa),
+        .entry_pa_hi (entry_pa_hi),
         .win_valid   (win_valid),
         .win_done    (win_done),
         .win_nocheck (win_nocheck),
@@ -455,6 +463,8 @@ module nb_lsu_load_queue #(
         .win_gran0   (win_gran0),
         .win_gran1   (win_gran1),
         .win_gran1_en(win_gran1_en),
+        .win_tag0    (win_tag0),
+        .win_tag1    (win_tag1),
         .det_idx     (det_idx)
     );
 

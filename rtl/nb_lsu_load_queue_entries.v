@@ -83,6 +83,7 @@ module nb_lsu_load_queue_entries #(
     output wire [           LQ_DEPTH-1:0] entry_aq,
     output wire [           LQ_DEPTH-1:0] entry_rl,
     output wire [  LQ_DEPTH*`NB_PA_W-1:0] entry_pa,
+    output wire [LQ_DEPTH*`NB_LINE_W-1:0] entry_pa_hi,
     output wire [  LQ_DEPTH*SQ_PTR_W-1:0] entry_sq_pos,
     output wire [           LQ_DEPTH-1:0] entry_pred_valid,
     output wire [  LQ_DEPTH*SQ_PTR_W-1:0] entry_pred_sq,
@@ -518,6 +519,7 @@ module nb_lsu_load_queue_entries #(
             assign entry_op[e*`NB_OP_W+:`NB_OP_W] = op_reg[e];
             assign entry_func[e*`NB_FUNC_W+:`NB_FUNC_W] = func_reg[e];
             assign entry_pa[e*`NB_PA_W+:`NB_PA_W] = pa_reg[e];
+            assign entry_pa_hi[e*`NB_LINE_W+:`NB_LINE_W] = pa_hi_reg[e];
             assign entry_size[e*`NB_SIZE_W+:`NB_SIZE_W] = size_reg[e];
             assign entry_sq_pos[e*SQ_PTR_W+:SQ_PTR_W] = sq_pos_reg[e];
             assign entry_pred_sq[e*SQ_PTR_W+:SQ_PTR_W] = pred_sq_reg[e];

@@ -9,7 +9,8 @@ module nb_lsu_load_queue_window #(
     parameter LQ_IDX_W = $clog2(LQ_DEPTH),
     parameter LQ_PTR_W = LQ_IDX_W + 1,
     parameter SQ_PTR_W = 7,
-    parameter GRAN_SET_W = `NB_GRAN_SET_W
+    parameter GRAN_SET_W = `NB_GRAN_SET_W,
+    parameter GRAN_TAG_W = `NB_GRAN_W - GRAN_SET_W
 ) (
     input wire clk,
     input wire rst,
@@ -44,6 +45,8 @@ module nb_lsu_load_queue_window #(
     input wire [LQ_DEPTH-1:0] entry_io,
     input wire [LQ_DEPTH-1:0] entry_fault,
     input wire [LQ_DEPTH*SQ_PTR_W-1:0] entry_sq_pos,
+    input wire [ LQ_DEPTH*`NB_PA_W-1:0] entry_pa,
+    input wire [LQ_DEPTH*`NB_LINE_W-1:0] entry_pa_hi,
 
     // check window at chk_ptr
     output wire [               3:0] win_valid,
@@ -64,6 +67,8 @@ module nb_lsu_load_queue_window #(
     output wire [  4*GRAN_SET_W-1:0] win_gran0,
     output wire [  4*GRAN_SET_W-1:0] win_gran1,
     output wire [               3:0] win_gran1_en,
+    output wire [  4*GRAN_TAG_W-1:0] win_tag0,
+    output wire [  4*GRAN_TAG_W-1:0] win_tag1,
     output wire [      LQ_IDX_W-1:0] det_idx
 );
 
@@ -291,11 +296,17 @@ module nb_lsu_load_queue_window #(
     // Read through the same one-hot selects. The block reads only the
     // selects and the entry fields, so it can move to a registered stage fed
     // by the next pointer without touching the rest of the window.
+    //
+    // Tags are read from the physical address of the entry. The second
+    // granule lies in the line of the last half, which is the load's own line
+    // unless the load is split.
     reg [  4*SQ_PTR_W-1:0] win_sq_pos_r;
     reg [  4*SQ_PTR_W-1:0] win_bound_r;
     reg [4*GRAN_SET_W-1:0] win_gran0_r;
     reg [4*GRAN_SET_W-1:0] win_gran1_r;
     reg [             3:0] win_gran1_en_r;
+    reg [4*GRAN_TAG_W-1:0] win_tag0_r;
+    reg [4*GRAN_TAG_W-1:0] win_tag1_r;
 
     always @* begin : win_check_comb
         integer i;
@@ -306,6 +317,8 @@ module nb_lsu_load_queue_window #(
             win_gran0_r[k*GRAN_SET_W+:GRAN_SET_W] = {GRAN_SET_W{1'b0}};
             win_gran1_r[k*GRAN_SET_W+:GRAN_SET_W] = {GRAN_SET_W{1'b0}};
             win_gran1_en_r[k]                     = 1'b0;
+            win_tag0_r[k*GRAN_TAG_W+:GRAN_TAG_W]  = {GRAN_TAG_W{1'b0}};
+            win_tag1_r[k*GRAN_TAG_W+:GRAN_TAG_W]  = {GRAN_TAG_W{1'b0}};
             for (i = 0; i < LQ_DEPTH; i = i + 1) begin
                 if (win_hot[k][i]) begin
                     win_sq_pos_r[k*SQ_PTR_W+:SQ_PTR_W] = win_sq_pos_r[k*SQ_PTR_W+:SQ_PTR_W] |
@@ -317,6 +330,10 @@ module nb_lsu_load_queue_window #(
                     win_gran1_r[k*GRAN_SET_W+:GRAN_SET_W] =
                         win_gran1_r[k*GRAN_SET_W+:GRAN_SET_W] | gran1_reg[i];
                     win_gran1_en_r[k] = win_gran1_en_r[k] | gran1_en_reg[i];
+                    win_tag0_r[k*GRAN_TAG_W+:GRAN_TAG_W] = win_tag0_r[k*GRAN_TAG_W+:GRAN_TAG_W] |
+                                                           entry_pa[i*`NB_PA_W+3+GRAN_SET_W+:GRAN_TAG_W];
+                    win_tag1_r[k*GRAN_TAG_W+:GRAN_TAG_W] = win_tag1_r[k*GRAN_TAG_W+:GRAN_TAG_W] |
+                                                           entry_pa_hi[i*`NB_LINE_W+GRAN_SET_W-3+:GRAN_TAG_W];
                 end
             end
         end
@@ -327,5 +344,7 @@ module nb_lsu_load_queue_window #(
     assign win_gran0    = win_gran0_r;
     assign win_gran1    = win_gran1_r;
     assign win_gran1_en = win_gran1_en_r;
+    assign win_tag0     = win_tag0_r;
+    assign win_tag1     = win_tag1_r;
 
 endmodule

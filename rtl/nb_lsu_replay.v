@@ -9,6 +9,7 @@ module nb_lsu_replay #(
     parameter EPOCH_W    = `NB_EPOCH_W,
     parameter SEQ_W      = `NB_SEQ_W,
     parameter GRAN_SET_W = `NB_GRAN_SET_W,
+    parameter GRAN_TAG_W = `NB_GRAN_W - GRAN_SET_W,
     parameter LQ_IDX_W   = $clog2(LQ_DEPTH),
     parameter SQ_IDX_W   = $clog2(SQ_DEPTH),
     parameter LQ_PTR_W   = LQ_IDX_W + 1,
@@ -75,6 +76,8 @@ module nb_lsu_replay #(
     input wire [  4*GRAN_SET_W-1:0] win_gran0,
     input wire [  4*GRAN_SET_W-1:0] win_gran1,
     input wire [               3:0] win_gran1_en,
+    input wire [  4*GRAN_TAG_W-1:0] win_tag0,
+    input wire [  4*GRAN_TAG_W-1:0] win_tag1,
 
     // detail of the entry at rpl_ptr
     input wire [     `NB_TAG_W-1:0] det_tag,
@@ -475,6 +478,7 @@ module nb_lsu_replay #(
         .SQ_DEPTH  (SQ_DEPTH),
         .SEQ_W     (SEQ_W),
         .GRAN_SET_W(GRAN_SET_W),
+        .GRAN_TAG_W(GRAN_TAG_W),
         .LQ_IDX_W  (LQ_IDX_W),
         .SQ_IDX_W  (SQ_IDX_W),
         .LQ_PTR_W  (LQ_PTR_W),
@@ -497,6 +501,8 @@ module nb_lsu_replay #(
         .win_gran0   (win_gran0),
         .win_gran1   (win_gran1),
         .win_gran1_en(win_gran1_en),
+        .win_tag0    (win_tag0),
+        .win_tag1    (win_tag1),
         .first_bytes (first_bytes),
         .chk_valid   (chk_valid),
         .chk_hit     (chk_hit)

@@ -3,28 +3,35 @@
 // ============================================================================
 
 module nb_lsu_store_window_chk #(
-    parameter SEQ_W        = 16,
-    parameter GRAN_SET_W   = 8,
-    parameter GRAN_ENTRIES = 256
+    parameter SEQ_W      = 16,
+    parameter GRAN_SET_W = 6,
+    parameter GRAN_TAG_W = 39,
+    parameter GRAN_SETS  = 64,
+    parameter GRAN_WAYS  = 128
 ) (
-    input logic                    clk,
-    input logic                    rst,
-    input logic                    drain,
-    input logic                    drn_fire,
-    input logic                    seq_wrap,
-    input logic [             7:0] gran_written,
-    input logic [             2:0] gran_first,
-    input logic [             2:0] gran_last,
-    input logic                    wr_en,
-    input logic [  GRAN_SET_W-1:0] wr_idx_a,
-    input logic [  GRAN_SET_W-1:0] wr_idx_b,
-    input logic [             7:0] bytes_a,
-    input logic [             7:0] bytes_b,
-    input logic [       SEQ_W-1:0] seq_reg,
-    input logic [       SEQ_W-1:0] seq_last_reg,
-    input logic [GRAN_ENTRIES-1:0] tbl_valid_reg,
-    input logic [       SEQ_W-1:0] tbl_num_reg  [0:GRAN_ENTRIES-1],
-    input logic [             7:0] tbl_bytes_reg[0:GRAN_ENTRIES-1]
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  drain,
+    input logic                  drn_fire,
+    input logic                  seq_wrap,
+    input logic [           7:0] gran_written,
+    input logic [           2:0] gran_first,
+    input logic [           2:0] gran_last,
+    input logic                  wr_en,
+    input logic [GRAN_SET_W-1:0] wr_set_a,
+    input logic [GRAN_SET_W-1:0] wr_set_b,
+    input logic [GRAN_TAG_W-1:0] wr_tag,
+    input logic [           7:0] bytes_a,
+    input logic [           7:0] bytes_b,
+    input logic [     SEQ_W-1:0] seq_reg,
+    input logic [     SEQ_W-1:0] seq_last_reg,
+    input logic [ GRAN_WAYS-1:0] way_valid_reg,
+    input logic [GRAN_TAG_W-1:0] way_tag_reg     [0:GRAN_WAYS-1],
+    input logic [     SEQ_W-1:0] way_num_reg     [0:GRAN_WAYS-1],
+    input logic [           7:0] way_bytes_reg   [0:GRAN_WAYS-1],
+    input logic [ GRAN_SETS-1:0] set_last_reg,
+    input logic [ GRAN_SETS-1:0] evict_valid_reg,
+    input logic [     SEQ_W-1:0] evict_num_reg   [0:GRAN_SETS-1]
 );
 
     // ========================================================================
@@ -42,97 +49,115 @@ module nb_lsu_store_window_chk #(
     // ========================================================================
     // Table writes
     // ========================================================================
-    // a store pass writes one granule or two neighbours of its line
+    // a store pass writes one granule or two neighbours of its line, and two
+    // neighbours fall in different sets
     a_two_neighbours :
     assert property (@(posedge clk) disable iff (rst) wr_en |-> ($countones(
         gran_written
     ) <= 2) && ((gran_first == gran_last) || (gran_last == gran_first + 3'd1)));
-
-    // both writes of a cycle leave the entry holding the cycle's number
-    a_write_a_kept :
-    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> tbl_valid_reg[$past(
-        wr_idx_a
-    )] && (tbl_num_reg[$past(
-        wr_idx_a
-    )] == $past(
-        seq_reg
-    )));
-    a_write_b_kept :
-    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> tbl_valid_reg[$past(
-        wr_idx_b
-    )] && (tbl_num_reg[$past(
-        wr_idx_b
-    )] == $past(
-        seq_reg
-    )));
-
-    // an entry holds at least the bytes just written to it
-    a_bytes_a_kept :
-    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> ((tbl_bytes_reg[$past(
-        wr_idx_a
-    )] & $past(
-        bytes_a
-    )) == $past(
-        bytes_a
-    )));
-    a_bytes_b_kept :
-    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> ((tbl_bytes_reg[$past(
-        wr_idx_b
-    )] & $past(
-        bytes_b
-    )) == $past(
-        bytes_b
-    )));
+    a_two_sets :
+    assert property (@(posedge clk) disable iff (rst) wr_en && (gran_first != gran_last) |-> (wr_set_a != wr_set_b));
     a_bytes_written :
     assert property (@(posedge clk) disable iff (rst) wr_en |-> (bytes_a != 8'h00) && (bytes_b != 8'h00));
 
-    // the wrap clears every entry, also one written in the same cycle
+    // after a write its granule sits in a way of its set with the cycle's
+    // number and at least the bytes just written
+    function automatic logic held(input logic [GRAN_SET_W-1:0] set, input logic [GRAN_TAG_W-1:0] tag,
+                                  input logic [SEQ_W-1:0] number, input logic [7:0] bytes);
+        held = 1'b0;
+        for (int w = 0; w < 2; w++) begin
+            if (way_valid_reg[2*set+w] && (way_tag_reg[2*set+w] == tag) && (way_num_reg[2*set+w] == number) &&
+                ((way_bytes_reg[2*set+w] & bytes) == bytes)) held = 1'b1;
+        end
+    endfunction
+
+    a_write_a_kept :
+    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> held(
+        $past(wr_set_a), $past(wr_tag), $past(seq_reg), $past(bytes_a)
+    ));
+    a_write_b_kept :
+    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> held(
+        $past(wr_set_b), $past(wr_tag), $past(seq_reg), $past(bytes_b)
+    ));
+
+    // the wrap clears every way and evicted number, also one written in the
+    // same cycle
     a_clear_on_wrap :
-    assert property (@(posedge clk) disable iff (rst) seq_wrap |=> (tbl_valid_reg == '0));
+    assert property (@(posedge clk) disable iff (rst) seq_wrap |=> (way_valid_reg == '0) && (evict_valid_reg == '0));
     a_empty_after_reset :
-    assert property (@(posedge clk) $past(rst) && !rst |-> (tbl_valid_reg == '0));
+    assert property (@(posedge clk) $past(rst) && !rst |-> (way_valid_reg == '0) && (evict_valid_reg == '0));
 
     // ========================================================================
-    // Numbering invariant
+    // Set invariants
     // ========================================================================
-    // Every valid entry was written since the last wrap, so its number is
-    // never above the counter. Without the clear on wrap an old entry would
-    // read as a recent store.
+    // Every number was written since the last wrap, so none is above the
+    // counter. The evicted number is never younger than a valid way of its
+    // set, and the way written last holds a number no older than the other,
+    // so an eviction never moves the evicted number back. A tag is held by
+    // one way at most.
     logic number_ahead;
+    logic evict_ahead;
+    logic last_older;
+    logic tag_twice;
 
     always_comb begin
         number_ahead = 1'b0;
-        for (int i = 0; i < GRAN_ENTRIES; i++) begin
-            if (tbl_valid_reg[i] && (tbl_num_reg[i] > seq_reg)) number_ahead = 1'b1;
+        evict_ahead  = 1'b0;
+        last_older   = 1'b0;
+        tag_twice    = 1'b0;
+        for (int e = 0; e < GRAN_SETS; e++) begin
+            for (int w = 0; w < 2; w++) begin
+                if (way_valid_reg[2*e+w] && (way_num_reg[2*e+w] > seq_reg)) number_ahead = 1'b1;
+                if (evict_valid_reg[e] && way_valid_reg[2*e+w] && (evict_num_reg[e] > way_num_reg[2*e+w]))
+                    evict_ahead = 1'b1;
+            end
+            if (evict_valid_reg[e] && (evict_num_reg[e] > seq_reg)) number_ahead = 1'b1;
+            if (way_valid_reg[2*e] && way_valid_reg[2*e+1]) begin
+                if (way_num_reg[2*e+set_last_reg[e]] < way_num_reg[2*e+!set_last_reg[e]]) last_older = 1'b1;
+                if (way_tag_reg[2*e] == way_tag_reg[2*e+1]) tag_twice = 1'b1;
+            end
         end
     end
 
     a_numbers_behind_counter :
     assert property (@(posedge clk) disable iff (rst) !number_ahead);
+    a_evicted_not_younger :
+    assert property (@(posedge clk) disable iff (rst) !evict_ahead);
+    a_last_is_youngest :
+    assert property (@(posedge clk) disable iff (rst) !last_older);
+    a_tag_once :
+    assert property (@(posedge clk) disable iff (rst) !tag_twice);
 
 endmodule
 
 bind nb_lsu_store_window nb_lsu_store_window_chk #(
-    .SEQ_W       (SEQ_W),
-    .GRAN_SET_W  (GRAN_SET_W),
-    .GRAN_ENTRIES(GRAN_ENTRIES)
+    .SEQ_W     (SEQ_W),
+    .GRAN_SET_W(GRAN_SET_W),
+    .GRAN_TAG_W(GRAN_TAG_W),
+    .GRAN_SETS (GRAN_SETS),
+    .GRAN_WAYS (GRAN_WAYS)
 ) u_store_window_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .drain        (drain),
-    .drn_fire     (drn_fire),
-    .seq_wrap     (seq_wrap),
-    .gran_written (gran_written),
-    .gran_first   (gran_first),
-    .gran_last    (gran_last),
-    .wr_en        (wr_en),
-    .wr_idx_a     (wr_idx_a),
-    .wr_idx_b     (wr_idx_b),
-    .bytes_a      (bytes_a),
-    .bytes_b      (bytes_b),
-    .seq_reg      (seq_reg),
-    .seq_last_reg (seq_last_reg),
-    .tbl_valid_reg(tbl_valid_reg),
-    .tbl_num_reg  (tbl_num_reg),
-    .tbl_bytes_reg(tbl_bytes_reg)
+    .clk            (clk),
+    .rst            (rst),
+    .drain          (drain),
+    .drn_fire       (drn_fire),
+    .seq_wrap       (seq_wrap),
+    .gran_written   (gran_written),
+    .gran_first     (gran_first),
+    .gran_last      (gran_last),
+    .wr_en          (wr_en),
+    .wr_set_a       (wr_set_a),
+    .wr_set_b       (wr_set_b),
+    .wr_tag         (wr_tag),
+    .bytes_a        (bytes_a),
+    .bytes_b        (bytes_b),
+    .seq_reg        (seq_reg),
+    .seq_last_reg   (seq_last_reg),
+    .way_valid_reg  (way_valid_reg),
+    .way_tag_reg    (way_tag_reg),
+    .way_num_reg    (way_num_reg),
+    .way_bytes_reg  (way_bytes_reg),
+    .set_last_reg   (set_last_reg),
+    .evict_valid_reg(evict_valid_reg),
+    .evict_num_reg  (evict_num_reg)
 );

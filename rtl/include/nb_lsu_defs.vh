@@ -31,7 +31,7 @@
 `define NB_FILTER_W        2
 `define NB_SEQ_W           16
 `define NB_GRAN_W          45
-`define NB_GRAN_SET_W      8
+`define NB_GRAN_SET_W      6
 
 // ----------------------------------------------------------------------------
 // Op classes
