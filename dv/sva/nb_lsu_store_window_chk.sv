@@ -62,23 +62,43 @@ module nb_lsu_store_window_chk #(
 
     // after a write its granule sits in a way of its set with the cycle's
     // number and at least the bytes just written
-    function automatic logic held(input logic [GRAN_SET_W-1:0] set, input logic [GRAN_TAG_W-1:0] tag,
-                                  input logic [SEQ_W-1:0] number, input logic [7:0] bytes);
-        held = 1'b0;
+    logic                  last_write;
+    logic [GRAN_SET_W-1:0] last_set_a;
+    logic [GRAN_SET_W-1:0] last_set_b;
+    logic [GRAN_TAG_W-1:0] last_tag;
+    logic [     SEQ_W-1:0] last_number;
+    logic [           7:0] last_bytes_a;
+    logic [           7:0] last_bytes_b;
+    logic                  held_a;
+    logic                  held_b;
+
+    always_ff @(posedge clk) begin
+        last_write   <= !rst && wr_en && !seq_wrap;
+        last_set_a   <= wr_set_a;
+        last_set_b   <= wr_set_b;
+        last_tag     <= wr_tag;
+        last_number  <= seq_reg;
+        last_bytes_a <= bytes_a;
+        last_bytes_b <= bytes_b;
+    end
+
+    always_comb begin
+        held_a = 1'b0;
+        held_b = 1'b0;
         for (int w = 0; w < 2; w++) begin
-            if (way_valid_reg[2*set+w] && (way_tag_reg[2*set+w] == tag) && (way_num_reg[2*set+w] == number) &&
-                ((way_bytes_reg[2*set+w] & bytes) == bytes)) held = 1'b1;
+            if (way_valid_reg[2*last_set_a+w] && (way_tag_reg[2*last_set_a+w] == last_tag) &&
+                (way_num_reg[2*last_set_a+w] == last_number) &&
+                ((way_bytes_reg[2*last_set_a+w] & last_bytes_a) == last_bytes_a)) held_a = 1'b1;
+            if (way_valid_reg[2*last_set_b+w] && (way_tag_reg[2*last_set_b+w] == last_tag) &&
+                (way_num_reg[2*last_set_b+w] == last_number) &&
+                ((way_bytes_reg[2*last_set_b+w] & last_bytes_b) == last_bytes_b)) held_b = 1'b1;
         end
-    endfunction
+    end
 
     a_write_a_kept :
-    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> held(
-        $past(wr_set_a), $past(wr_tag), $past(seq_reg), $past(bytes_a)
-    ));
+    assert property (@(posedge clk) disable iff (rst) last_write |-> held_a);
     a_write_b_kept :
-    assert property (@(posedge clk) disable iff (rst) wr_en && !seq_wrap |=> held(
-        $past(wr_set_b), $past(wr_tag), $past(seq_reg), $past(bytes_b)
-    ));
+    assert property (@(posedge clk) disable iff (rst) last_write |-> held_b);
 
     // the wrap clears every way and evicted number, also one written in the
     // same cycle
