@@ -25,7 +25,7 @@ The registers are listed in the following table.
    ======  ==============  ======  ==========  ============================================
    Offset  Name            Access  Reset       Description
    ======  ==============  ======  ==========  ============================================
-   0x000   ID              RO      0x4E420103  Block identifier
+   0x000   ID              RO      0x4E420104  Block identifier
    0x004   MODE            RW      0x00000000  Requested mode, mode in force, pending flag
    0x008   FILTER          RW      0x00000000  Replay filter and address check enable
    0x00C   PRED_CTRL       RW      0x00000001  Dependence predictor enable
@@ -50,10 +50,10 @@ the following table.
    =====  =======  ======  ======  ==========================================================
    31:16  BLOCK    RO      0x4E42  Block code, ASCII "NB"
    15:8   MAJOR    RO      0x01    Major version
-   7:0    MINOR    RO      0x03    Minor version
+   7:0    MINOR    RO      0x04    Minor version
    =====  =======  ======  ======  ==========================================================
 
-The reset value 0x4E420103 reads as release 1.3.
+The reset value 0x4E420104 reads as release 1.4.
 
 3.2 MODE
 --------

@@ -45,7 +45,7 @@ module nb_lsu_regs (
     localparam [11:0] ADDR_CNT_CTRL = 12'h014;
     localparam [11:0] ADDR_CNT_BASE = 12'h100;
 
-    localparam [31:0] ID_VALUE = 32'h4E42_0103;
+    localparam [31:0] ID_VALUE = 32'h4E42_0104;
     localparam [31:0] CLEAR_DEFAULT = 32'd65536;
 
     localparam MODE_REQ_BIT = 0;

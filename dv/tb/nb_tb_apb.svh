@@ -14,7 +14,7 @@ class nb_tb_apb;
   localparam bit [11:0] REG_PRED_CLEAR  = 12'h010;
   localparam bit [11:0] REG_CNT_CTRL    = 12'h014;
   localparam bit [11:0] REG_CNT_BASE    = 12'h100;
-  localparam bit [31:0] ID_VALUE        = 32'h4E42_0103;
+  localparam bit [31:0] ID_VALUE        = 32'h4E42_0104;
   localparam int        MODE_REQ        = 0;
   localparam int        MODE_ACTIVE     = 1;
   localparam int        MODE_PENDING    = 2;

@@ -19,7 +19,7 @@
 // ----------------------------------------------------------------------------
 // ID
 // ----------------------------------------------------------------------------
-#define NB_LSU_ID_VALUE             0x4E420103u
+#define NB_LSU_ID_VALUE             0x4E420104u
 #define NB_LSU_ID_BLOCK_SHIFT       16u
 #define NB_LSU_ID_BLOCK_MASK        0xFFFF0000u
 #define NB_LSU_ID_MAJOR_SHIFT       8u
@@ -28,7 +28,7 @@
 #define NB_LSU_ID_MINOR_MASK        0x000000FFu
 #define NB_LSU_ID_BLOCK             0x4E42u
 #define NB_LSU_ID_MAJOR             1u
-#define NB_LSU_ID_MINOR             3u
+#define NB_LSU_ID_MINOR             4u
 
 // ----------------------------------------------------------------------------
 // MODE

@@ -16,7 +16,7 @@ module tb_regs;
     localparam [11:0] PRED_CLEAR = 12'h010;
     localparam [11:0] CNT_CTRL = 12'h014;
     localparam [11:0] CNT_BASE = 12'h100;
-    localparam [31:0] ID_VALUE = 32'h4E42_0103;
+    localparam [31:0] ID_VALUE = 32'h4E42_0104;
 
     logic                     clk = 1'b0;
     logic                     rst = 1'b1;
