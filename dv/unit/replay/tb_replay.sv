@@ -19,6 +19,7 @@ module tb_replay;
     localparam BKW = `NB_BUCKET_W;
     localparam SW = 5;
     localparam GIW = 3;
+    localparam GTW = 45 - GIW;
     localparam GN = 1 << GIW;
     localparam MEM_BYTES = 8192;
     localparam LOAD_LINES = 64;
@@ -76,6 +77,8 @@ module tb_replay;
     logic [ 4*GIW-1:0] win_gran0;
     logic [ 4*GIW-1:0] win_gran1;
     logic [       3:0] win_gran1_en;
+    logic [ 4*GTW-1:0] win_tag0;
+    logic [ 4*GTW-1:0] win_tag1;
     logic [       7:0] det_tag;
     logic [      47:0] det_pa;
     logic [      41:0] det_pa_hi;
@@ -191,6 +194,8 @@ module tb_replay;
         .win_gran0          (win_gran0),
         .win_gran1          (win_gran1),
         .win_gran1_en       (win_gran1_en),
+        .win_tag0           (win_tag0),
+        .win_tag1           (win_tag1),
         .det_tag            (det_tag),
         .det_pa             (det_pa),
         .det_pa_hi          (det_pa_hi),
@@ -292,12 +297,17 @@ module tb_replay;
     logic [ EW-1:0] m_fill;
     logic [ EW-1:0] m_rpl;
 
-    // Store numbers and granule table model
+    // Store numbers and granule table model, by set and way
     logic [ SW-1:0] m_seq;
-    bit             m_tbl_valid  [ GN];
-    logic [ SW-1:0] m_tbl_num    [ GN];
-    logic [    7:0] m_tbl_bytes  [ GN];
+    bit             m_way_valid  [ GN] [2];
+    logic [GTW-1:0] m_way_tag    [ GN] [2];
+    logic [ SW-1:0] m_way_num    [ GN] [2];
+    logic [    7:0] m_way_bytes  [ GN] [2];
+    bit             m_set_last   [ GN];
+    bit             m_evict_valid[ GN];
+    logic [ SW-1:0] m_evict_num  [ GN];
     int             m_wraps;
+    int             m_evictions;
 
     // Directed drains, taken before random ones
     typedef struct {
@@ -321,6 +331,7 @@ module tb_replay;
     int          prev_saved;
     int          n_saved;
     int          n_check_hits;
+    int          n_evict_hits;
 
     // Memory and committed store buffer model
     logic [ 7:0] mem                [MEM_BYTES];
@@ -433,11 +444,30 @@ module tb_replay;
         return raw;
     endfunction
 
-    // Granule table index of a granule address, an XOR fold
-    function automatic logic [GIW-1:0] gran_idx(logic [44:0] g);
+    // Set of a granule address, an XOR fold, and its tag
+    function automatic logic [GIW-1:0] gran_set(logic [44:0] g);
         logic [GIW-1:0] x = '0;
         for (int j = 0; j < 45; j++) x[j%GIW] ^= g[j];
         return x;
+    endfunction
+
+    function automatic logic [GTW-1:0] gran_tag(logic [44:0] g);
+        return g[44:GIW];
+    endfunction
+
+    // Byte address of the n-th other granule of the same set above addr,
+    // at the same offset, within the load lines
+    function automatic int set_mate(int addr, int n);
+        int grans = LOAD_LINES * 8;
+        int found = 0;
+        for (int k = 1; k < grans; k++) begin
+            int h = (addr / 8 + k) % grans;
+            if (gran_set(45'(h)) == gran_set(45'(addr / 8))) begin
+                found++;
+                if (found == n) return h * 8 + addr % 8;
+            end
+        end
+        return -1;
     endfunction
 
     // Bytes of the load in its first and second granule
@@ -445,24 +475,65 @@ module tb_replay;
         return ((16'd1 << (1 << e_size[i])) - 16'd1) << e_pa[i][2:0];
     endfunction
 
+    function automatic bit in_bound(logic [SW-1:0] n, logic [SPW-1:0] bound);
+        logic [SW-1:0] gap = m_seq - n;
+        return (gap >= 1) && (int'(gap) <= int'(bound));
+    endfunction
+
     // A store numbered inside the load's bound wrote one of its granules, and
-    // with bytes, one of the bytes the load reads
-    function automatic bit model_hit(int i, bit bytes);
+    // with bytes, one of the bytes the load reads. The way test takes the
+    // granule's own tag, and the evicted number of its set counts whatever
+    // granule and bytes it came from.
+    function automatic bit model_hit(int i, bit bytes, bit evicted = 1'b1);
         bit hit = 1'b0;
         for (int k = 0; k < 2; k++) begin
+            logic [   44:0] g;
             logic [GIW-1:0] x;
-            logic [ SW-1:0] gap;
             logic [   15:0] all;
             logic [    7:0] mine;
             if (k == 1 && !e_gran1_en[i]) continue;
-            x    = gran_idx(k ? e_gran1[i] : e_gran0[i]);
-            gap  = m_seq - m_tbl_num[x];
+            g    = k ? e_gran1[i] : e_gran0[i];
+            x    = gran_set(g);
             all  = load_bytes(i);
             mine = bytes ? all[k*8+:8] : 8'hFF;
-            if (m_tbl_valid[x] && |(m_tbl_bytes[x] & mine) && gap >= 1 && int'(gap) <= int'(e_bound[i])) hit = 1'b1;
+            for (int w = 0; w < 2; w++) begin
+                if (m_way_valid[x][w] && m_way_tag[x][w] == gran_tag(g) && |(m_way_bytes[x][w] & mine) &&
+                    in_bound(m_way_num[x][w], e_bound[i]))
+                    hit = 1'b1;
+            end
+            if (evicted && m_evict_valid[x] && in_bound(m_evict_num[x], e_bound[i])) hit = 1'b1;
         end
         return hit;
     endfunction
+
+    // A store pass writes one granule with the current number
+    task automatic table_write(logic [44:0] g, logic [7:0] bytes);
+        logic [GIW-1:0] x = gran_set(g);
+        int             w = -1;
+        int             block = $clog2(SQD);
+        int             gap_w = (SW - block < 4) ? SW - block : 4;
+        bit             keep;
+        for (int k = 0; k < 2; k++) if (m_way_valid[x][k] && m_way_tag[x][k] == gran_tag(g)) w = k;
+        keep = (w >= 0);
+        if (w < 0) begin
+            if (!m_way_valid[x][0]) w = 0;
+            else if (!m_way_valid[x][1]) w = 1;
+            else w = !m_set_last[x];
+            if (m_way_valid[x][w]) begin
+                m_evict_valid[x] = 1'b1;
+                m_evict_num[x]   = m_way_num[x][w];
+                m_evictions++;
+            end
+        end
+
+        // bytes two blocks behind the new number are dropped
+        if (keep && gap_w >= 2) keep = (((m_seq >> block) - (m_way_num[x][w] >> block)) % (1 << gap_w)) < 2;
+        m_way_bytes[x][w] = (keep ? m_way_bytes[x][w] : 8'h00) | bytes;
+        m_way_valid[x][w] = 1'b1;
+        m_way_tag[x][w]   = gran_tag(g);
+        m_way_num[x][w]   = m_seq;
+        m_set_last[x]     = w[0];
+    endtask
 
     // Unresolved term after the address check. The strict model takes only
     // the wrap of the store number, because an epoch wrap after the select
@@ -531,9 +602,11 @@ module tb_replay;
             win_rpl[w*EW+:EW]    = e_rpl[i];
             win_sq_pos[w*SPW+:SPW] = e_sq_pos[i];
             win_bound[w*SPW+:SPW]  = e_bound[i];
-            win_gran0[w*GIW+:GIW]  = gran_idx(e_gran0[i]);
-            win_gran1[w*GIW+:GIW]  = gran_idx(e_gran1[i]);
+            win_gran0[w*GIW+:GIW]  = gran_set(e_gran0[i]);
+            win_gran1[w*GIW+:GIW]  = gran_set(e_gran1[i]);
             win_gran1_en[w]        = e_gran1_en[i];
+            win_tag0[w*GTW+:GTW]   = gran_tag(e_gran0[i]);
+            win_tag1[w*GTW+:GTW]   = gran_tag(e_gran1[i]);
         end
         det_tag        = e_tag[i0];
         det_pa         = e_pa[i0];
@@ -788,11 +861,24 @@ module tb_replay;
         if (seq_wrap !== (drain && (m_seq == {SW{1'b1}}))) fail("sequence wrap pulse");
         if (dut.u_store_window.seq_reg !== m_seq) fail("store sequence number");
         for (int x = 0; x < GN; x++) begin
-            if (dut.u_store_window.tbl_valid_reg[x] !== m_tbl_valid[x]) fail($sformatf("table valid %0d", x));
-            else if (m_tbl_valid[x] && dut.u_store_window.tbl_num_reg[x] !== m_tbl_num[x])
-                fail($sformatf("table number %0d", x));
-            else if (m_tbl_valid[x] && dut.u_store_window.tbl_bytes_reg[x] !== m_tbl_bytes[x])
-                fail($sformatf("table bytes %0d", x));
+            for (int w = 0; w < 2; w++) begin
+                int at = 2 * x + w;
+                if (dut.u_store_window.way_valid_reg[at] !== m_way_valid[x][w])
+                    fail($sformatf("table valid set %0d way %0d", x, w));
+                else if (m_way_valid[x][w] && dut.u_store_window.way_tag_reg[at] !== m_way_tag[x][w])
+                    fail($sformatf("table tag set %0d way %0d", x, w));
+                else if (m_way_valid[x][w] && dut.u_store_window.way_num_reg[at] !== m_way_num[x][w])
+                    fail($sformatf("table number set %0d way %0d", x, w));
+                else if (m_way_valid[x][w] && dut.u_store_window.way_bytes_reg[at] !== m_way_bytes[x][w])
+                    fail($sformatf("table bytes set %0d way %0d", x, w));
+            end
+            // the last-written bit decides only while both ways are valid
+            if (m_way_valid[x][0] && m_way_valid[x][1] && dut.u_store_window.set_last_reg[x] !== m_set_last[x])
+                fail($sformatf("table last way of set %0d", x));
+            if (dut.u_store_window.evict_valid_reg[x] !== m_evict_valid[x])
+                fail($sformatf("evicted valid of set %0d", x));
+            else if (m_evict_valid[x] && dut.u_store_window.evict_num_reg[x] !== m_evict_num[x])
+                fail($sformatf("evicted number of set %0d", x));
         end
 
         // Lookup of the first window entry. The window is captured two cycles
@@ -805,6 +891,7 @@ module tb_replay;
             if (e_valid[wi] && dut.u_store_window.chk_hit[0] !== model_hit(wi, first))
                 fail($sformatf("address check hit %0d of load %0d, expected %0d with %0s", dut.u_store_window.chk_hit[0],
                                e_id[wi], model_hit(wi, first), first ? "bytes" : "granules"));
+            if (e_valid[wi] && model_hit(wi, first) && !model_hit(wi, first, 1'b0)) n_evict_hits++;
         end
         rd_hist[1] = rd_hist[0];
         rd_hist[0] = rd_flat;
@@ -1185,25 +1272,17 @@ module tb_replay;
         // a store pass writes its granules with the current number, and the
         // last pass of an entry takes the next number; a wrap clears the table
         if (drn_fire && drn_writes) begin
-            for (int g = 0; g < 8; g++) begin
-                if (|drn_mask[g*8+:8]) begin
-                    logic [GIW-1:0] x = gran_idx({drn_line, 3'(g)});
-                    logic [    1:0] block_gap;
-                    block_gap = 2'((m_seq >> $clog2(SQD)) - (m_tbl_num[x] >> $clog2(SQD)));
-                    if (SW - $clog2(SQD) < 2) block_gap = 2'd0;
-                    m_tbl_bytes[x] = ((m_tbl_valid[x] && block_gap < 2) ? m_tbl_bytes[x] : 8'h00) |
-                                     drn_mask[g*8+:8];
-                    m_tbl_valid[x] = 1'b1;
-                    m_tbl_num[x]   = m_seq;
-                end
-            end
+            for (int g = 0; g < 8; g++) if (|drn_mask[g*8+:8]) table_write({drn_line, 3'(g)}, drn_mask[g*8+:8]);
         end
         if (drain) begin
             if (m_seq == {SW{1'b1}}) begin
                 wrapped_now = 1'b1;
                 for (int i = 0; i < LQD; i++) if (e_valid[i] && e_stamped[i]) e_seq_wrapped[i] = 1'b1;
                 m_wraps++;
-                for (int x = 0; x < GN; x++) m_tbl_valid[x] = 1'b0;
+                for (int x = 0; x < GN; x++) begin
+                    m_way_valid[x]   = '{0, 0};
+                    m_evict_valid[x] = 1'b0;
+                end
             end
             m_seq        = m_seq + 1'b1;
             sq_head_flat = (sq_head_flat + 1) % (2 * SQD);
@@ -1506,9 +1585,13 @@ module tb_replay;
     task automatic reset_store_model();
         m_seq = '0;
         for (int x = 0; x < GN; x++) begin
-            m_tbl_valid[x] = 1'b0;
-            m_tbl_num[x]   = '0;
-            m_tbl_bytes[x] = '0;
+            m_way_valid[x]   = '{0, 0};
+            m_way_tag[x]     = '{'0, '0};
+            m_way_num[x]     = '{'0, '0};
+            m_way_bytes[x]   = '{'0, '0};
+            m_set_last[x]    = 1'b0;
+            m_evict_valid[x] = 1'b0;
+            m_evict_num[x]   = '0;
         end
         drn_queue.delete();
         drn_second_due = 1'b0;
@@ -2308,25 +2391,28 @@ module tb_replay;
         end
     endtask
 
-    task automatic place_load(int i, int addr, int size, int bound);
+    // A line-crossing load reads its second half at hi_line, by default the
+    // next line
+    task automatic place_load(int i, int addr, int size, int bound, int hi_line = -1);
         e_pa[i]       = 48'(addr);
-        e_pa_hi[i]    = 42'(addr / 64 + 1);
+        e_pa_hi[i]    = 42'((hi_line < 0) ? addr / 64 + 1 : hi_line);
         e_split[i]    = ((addr % 64) + (1 << size) > 64);
         e_bucket0[i]  = bucket_of_line(42'(addr / 64));
-        e_bucket1[i]  = bucket_of_line(42'(addr / 64 + 1));
+        e_bucket1[i]  = bucket_of_line(e_pa_hi[i]);
         e_bound[i]    = SPW'(bound);
         e_gran0[i]    = e_pa[i][47:3];
         e_gran1_en[i] = e_split[i] || ((addr % 8) + (1 << size) > 8);
         e_gran1[i]    = e_split[i] ? {e_pa_hi[i], 3'b000} : e_gran0[i] + 45'd1;
     endtask
 
-    task automatic check_case(drn_t stores[$], int bound, int addr, int size, bit wrap, string name, bit expect_replay);
+    task automatic check_case(drn_t stores[$], int bound, int addr, int size, bit wrap, string name, bit expect_replay,
+                              int hi_line = -1);
         int i, id, saved_before;
         seq_clear_of_wrap(stores.size() + 1);
         older_stores(stores);
         alloc(size, 0, 0, 0, 1, 0, i);
         id = e_id[i];
-        place_load(i, addr, size, bound);
+        place_load(i, addr, size, bound, hi_line);
         clear_of_wrap(i);
         saved_before = n_saved;
         set_done(i, 0);
@@ -2386,7 +2472,7 @@ module tb_replay;
     endtask
 
     // Four flagged loads behind the same stores are decided together, each
-    // on its own granules
+    // on its own granules and tags
     task automatic test_check_group();
         int ids[4], at[4], i, first;
         bit   hit_of[4];
@@ -2395,12 +2481,14 @@ module tb_replay;
         filter   = `NB_FILTER_NUS_NRS;
         p_commit = 0;
         set_achk(1);
-        for (int round = 0; round < 3; round++) begin
+        // the last round writes another granule of each load's set
+        for (int round = 0; round < 4; round++) begin
             stores.delete();
             for (int k = 0; k < 4; k++) begin
                 at[k]     = 64 * (8 + 4 * k + round) + 8 * k;
                 hit_of[k] = (round == 0) ? k[0] : (round == 1) ? !k[0] : 1'b0;
-                stores.push_back(store_at(hit_of[k] ? at[k] + 2 : 3800 + 8 * k, 2, hit_of[k]));
+                if (round == 3) stores.push_back(store_at(set_mate(at[k], 1) + 2, 2));
+                else stores.push_back(store_at(hit_of[k] ? at[k] + 2 : 3800 + 8 * k, 2, hit_of[k]));
             end
             seq_clear_of_wrap(stores.size() + 1);
             p_sq_adv = 0;
@@ -2498,12 +2586,122 @@ module tb_replay;
         p_sq_adv = 100;
         while (m_wraps == wraps) step();
         #1;
-        if (dut.u_store_window.tbl_valid_reg !== '0) fail("table not cleared by the wrap");
+        if (dut.u_store_window.way_valid_reg !== '0 || dut.u_store_window.evict_valid_reg !== '0)
+            fail("table not cleared by the wrap");
         if (!e_wrapped[x]) fail("load in flight not marked at the wrap");
         wait_passed(idx_);
         if (!replayed.exists(idx_)) fail("wrapped load not replayed");
         wait_empty();
         if (m_wraps != wraps + 1) fail("one wrap expected");
+        set_achk(0);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Sets of two tagged ways and the evicted number
+    // ------------------------------------------------------------------------
+    // Byte address of the granule of a line that falls in set x
+    function automatic int line_gran(int line, logic [GIW-1:0] x);
+        for (int j = 0; j < 8; j++) if (gran_set(45'(line * 8 + j)) == x) return line * 64 + 8 * j;
+        return -1;
+    endfunction
+
+    // Case set-up check: the granule at addr left its set, and the set's
+    // evicted number is the one given
+    task automatic expect_evicted(int addr, int number, string name);
+        logic [   44:0] g = 45'(addr / 8);
+        logic [GIW-1:0] x = gran_set(g);
+        bit             held = 1'b0;
+        for (int w = 0; w < 2; w++) if (m_way_valid[x][w] && m_way_tag[x][w] == gran_tag(g)) held = 1'b1;
+        if (held || !m_evict_valid[x] || m_evict_num[x] != SW'(number))
+            fail($sformatf("%s: granule %0h not evicted with number %0d", name, g, number));
+    endtask
+
+    // Stores that write nothing until the counter reads n, through a wrap
+    // when n is behind it
+    task automatic seq_to(int n);
+        drn_t stores[$];
+        while (m_seq != SW'(n)) begin
+            stores.delete();
+            stores.push_back(store_at(3900, 8, 0));
+            older_stores(stores);
+            while (sq_count() != 0 || drn_second_due) step();
+        end
+    endtask
+
+    task automatic test_check_sets();
+        int a = 64 * 42 + 16;
+        int crossing = 64 * 40 + 60;
+        int far = 64 * 45 + 60;
+        int unaligned = 64 * 47 + 14;
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        for (int on = 0; on < 2; on++) begin
+            set_achk(on[0]);
+
+            // other granules of the load's set, with its bytes, inside the bound
+            check_case('{store_at(set_mate(a, 1), 8)}, 1, a, 3, 0, "same set, other tag", !on[0]);
+            check_case('{store_at(set_mate(a, 1), 8), store_at(set_mate(a, 2), 8)}, 2, a, 3, 0,
+                       "same set, two other tags", !on[0]);
+
+            // Three granules of one set inside the bound evict the first, and
+            // its number stays in the set. A byte test would miss the second
+            // case, so the evicted number must count whatever bytes it had.
+            check_case('{store_at(a, 8), store_at(set_mate(a, 1), 8), store_at(set_mate(a, 2), 8)}, 3, a, 3, 0,
+                       "evicted inside bound", 1'b1);
+            expect_evicted(a, int'(m_seq) - 3, "evicted inside bound");
+            check_case('{store_at(a + 4, 4), store_at(set_mate(a, 1), 8), store_at(set_mate(a, 2), 8)}, 3, a, 1, 0,
+                       "evicted inside bound, other bytes", 1'b1);
+            expect_evicted(a, int'(m_seq) - 3, "evicted inside bound, other bytes");
+
+            // the evicted way was written outside the bound
+            check_case('{store_at(a, 8), store_at(set_mate(a, 1), 8), store_at(set_mate(a, 2), 8)}, 2, a, 3, 0,
+                       "evicted outside bound", !on[0]);
+            expect_evicted(a, int'(m_seq) - 3, "evicted outside bound");
+            check_case('{store_at(a, 8), store_at(set_mate(a, 1), 8), store_at(set_mate(a, 2), 8)}, 2,
+                       set_mate(a, 3), 3, 0, "evicted outside bound, fourth granule", !on[0]);
+
+            // A line-crossing load whose granules fall in different sets.
+            // Each store hits the set of one granule with the tag of the other.
+            check_case('{store_at(line_gran(40, gran_set(45'(crossing / 8 + 1))), 4)}, 1, crossing, 3, 0,
+                       "second granule set, first tag", !on[0]);
+            check_case('{store_at(line_gran(41, gran_set(45'(crossing / 8))) + 4, 4)}, 1, crossing, 3, 0,
+                       "first granule set, second tag", !on[0]);
+
+            // The second half lies in line 53, whose first granule shares its
+            // set with the first granule of the next line.
+            check_case('{store_at(64 * 53, 4)}, 1, far, 3, 0, "second line elsewhere", 1'b1, 53);
+            check_case('{store_at(64 * 46, 4)}, 1, far, 3, 0, "next line, second line elsewhere", !on[0], 53);
+
+            // an unaligned load inside one line
+            check_case('{store_at(set_mate(unaligned + 2, 1), 2)}, 1, unaligned, 2, 0,
+                       "in-line second granule, other tag", !on[0]);
+            check_case('{store_at(unaligned + 2, 2)}, 1, unaligned, 2, 0, "in-line second granule, own tag", 1'b1);
+        end
+        set_achk(0);
+    endtask
+
+    // A counter wrap clears the evicted numbers, so a number from before the
+    // wrap never counts for a load after it
+    task automatic test_evict_wrap();
+        int a = 64 * 44 + 8;
+        drn_t stores[$];
+        drn_t none[$];
+        quiet();
+        filter = `NB_FILTER_NUS_NRS;
+        set_achk(1);
+        seq_to(20);
+        stores = '{store_at(a, 8), store_at(set_mate(a, 1), 8), store_at(set_mate(a, 2), 8)};
+        older_stores(stores);
+        while (sq_count() != 0 || drn_second_due) step();
+        expect_evicted(a, 20, "before the wrap");
+        seq_to(0);
+        #1;
+        if (dut.u_store_window.evict_valid_reg !== '0) fail("evicted number kept over the wrap");
+
+        // numbers 19 to 21 after the wrap, bound 3, so 20 would be inside
+        seq_to(19);
+        for (int k = 0; k < 3; k++) none.push_back(store_at(3900, 8, 0));
+        check_case(none, 3, a, 3, 0, "evicted before the wrap", 1'b0);
         set_achk(0);
     endtask
 
@@ -2543,13 +2741,15 @@ module tb_replay;
 
     initial begin
         int seed_cycles;
-        errors    = 0;
-        n_replays = 0;
-        n_squash  = 0;
-        n_pass    = 0;
-        n_hop     = 0;
-        n_taken   = 0;
-        n_saved   = 0;
+        errors       = 0;
+        n_replays    = 0;
+        n_squash     = 0;
+        n_pass       = 0;
+        n_hop        = 0;
+        n_taken      = 0;
+        n_saved      = 0;
+        m_evictions  = 0;
+        n_evict_hits = 0;
         if (!$value$plusargs("cycles=%d", seed_cycles)) seed_cycles = 20000;
         do_reset();
         test_filter_tables();
@@ -2574,6 +2774,8 @@ module tb_replay;
         test_check_wait();
         test_check_group();
         test_seq_wrap();
+        test_check_sets();
+        test_evict_wrap();
         test_random(seed_cycles / 2);
         p_alloc    = 60;
         p_done     = 40;
@@ -2590,7 +2792,9 @@ module tb_replay;
         test_random(seed_cycles / 10);
         $display("replays %0d squashes %0d passes %0d head-op reads %0d", n_replays, n_squash, n_pass, n_hop);
         $display("address check: %0d loads saved, %0d sequence wraps", n_saved, m_wraps);
-        if (n_saved == 0 || m_wraps == 0) fail("address check not exercised");
+        $display("granule table: %0d evictions, %0d lookups hit only through an evicted number", m_evictions,
+                 n_evict_hits);
+        if (n_saved == 0 || m_wraps == 0 || m_evictions == 0 || n_evict_hits == 0) fail("address check not exercised");
         if (errors != 0) $fatal(1, "FAIL tb_replay: %0d errors", errors);
         $display("PASS tb_replay");
         $finish;
