@@ -34,12 +34,14 @@ module tb_load_queue;
         .errors  (errors_full)
     );
 
+    // the small size also takes the narrowest granule set index
     tb_load_queue_env #(
-        .LQ_DEPTH(4),
-        .SQ_DEPTH(4),
-        .EPOCH_W (3),
-        .CYCLES  (20000),
-        .SEED    (2)
+        .LQ_DEPTH  (4),
+        .SQ_DEPTH  (4),
+        .EPOCH_W   (3),
+        .CYCLES    (20000),
+        .SEED      (2),
+        .GRAN_SET_W(3)
     ) u_small (
         .clk     (clk),
         .rst     (rst),

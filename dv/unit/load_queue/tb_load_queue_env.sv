@@ -4,11 +4,12 @@
 `include "nb_lsu_defs.vh"
 
 module tb_load_queue_env #(
-    parameter int LQ_DEPTH = 96,
-    parameter int SQ_DEPTH = 64,
-    parameter int EPOCH_W  = 8,
-    parameter int CYCLES   = 20000,
-    parameter int SEED     = 1
+    parameter int LQ_DEPTH   = 96,
+    parameter int SQ_DEPTH   = 64,
+    parameter int EPOCH_W    = 8,
+    parameter int CYCLES     = 20000,
+    parameter int SEED       = 1,
+    parameter int GRAN_SET_W = `NB_GRAN_SET_W
 ) (
     input  logic clk,
     input  logic rst,
@@ -21,7 +22,8 @@ module tb_load_queue_env #(
     localparam int LQ_PTR_W = LQ_IDX_W + 1;
     localparam int SQ_PTR_W = SQ_IDX_W + 1;
     localparam int MSHR_IDS = (SQ_PTR_W < 4) ? (1 << SQ_PTR_W) : 8;
-    localparam int GIDX_W = `NB_GRAN_SET_W;
+    localparam int GIDX_W = GRAN_SET_W;
+    localparam int GTAG_W = `NB_GRAN_W - GRAN_SET_W;
     localparam int BUCKET_W = `NB_BUCKET_W;
 
     localparam int EXE_PEND = 0;
@@ -132,6 +134,8 @@ module tb_load_queue_env #(
     logic [        4*GIDX_W-1:0] win_gran0;
     logic [        4*GIDX_W-1:0] win_gran1;
     logic [                 3:0] win_gran1_en;
+    logic [        4*GTAG_W-1:0] win_tag0;
+    logic [        4*GTAG_W-1:0] win_tag1;
     logic [       `NB_TAG_W-1:0] det_tag;
     logic [        `NB_PA_W-1:0] det_pa;
     logic [      `NB_LINE_W-1:0] det_pa_hi;
@@ -164,9 +168,10 @@ module tb_load_queue_env #(
     logic                        cnt_tlb_miss;
 
     nb_lsu_load_queue #(
-        .LQ_DEPTH(LQ_DEPTH),
-        .SQ_DEPTH(SQ_DEPTH),
-        .EPOCH_W (EPOCH_W)
+        .LQ_DEPTH  (LQ_DEPTH),
+        .SQ_DEPTH  (SQ_DEPTH),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_SET_W(GRAN_SET_W)
     ) u_dut (
         .clk           (clk),
         .rst           (dut_rst),
@@ -265,6 +270,8 @@ module tb_load_queue_env #(
         .win_gran0     (win_gran0),
         .win_gran1     (win_gran1),
         .win_gran1_en  (win_gran1_en),
+        .win_tag0      (win_tag0),
+        .win_tag1      (win_tag1),
         .det_tag       (det_tag),
         .det_pa        (det_pa),
         .det_pa_hi     (det_pa_hi),
@@ -1007,6 +1014,10 @@ module tb_load_queue_env #(
                         if (win_gran0[k*GIDX_W+:GIDX_W] !== m[i].gran0) fail("win_gran0");
                         if (win_gran1[k*GIDX_W+:GIDX_W] !== m[i].gran1) fail("win_gran1");
                         if (win_gran1_en[k] !== m[i].gran1_en) fail("win_gran1_en");
+                        if (win_tag0[k*GTAG_W+:GTAG_W] !== m[i].pa[3+GIDX_W+:GTAG_W])
+                            fail($sformatf("win_tag0[%0d]", k));
+                        if (win_tag1[k*GTAG_W+:GTAG_W] !== m[i].pa_hi[GIDX_W-3+:GTAG_W])
+                            fail($sformatf("win_tag1[%0d]", k));
                         if (m[i].unres) cov_bound++;
                     end
                     if (win_wrapped[k] !== m[i].wrapped) begin
