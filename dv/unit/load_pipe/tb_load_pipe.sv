@@ -17,6 +17,7 @@ module tb_load_pipe #(
     localparam PAGE_BYTES = 4096;
     localparam LINE_BYTES = 64;
     localparam GIDX_W = `NB_GRAN_SET_W;
+    localparam GTAG_W = `NB_GRAN_W - GIDX_W;
     localparam int NOW_NONE = 0;
     localparam int NOW_WALK = 1;
     localparam int NOW_LEFT = 2;
@@ -304,6 +305,8 @@ module tb_load_pipe #(
         bit [GIDX_W-1:0] exp_gran0;
         bit [GIDX_W-1:0] exp_gran1;
         bit        exp_gran1_en;
+        bit [44:0] exp_gaddr0;
+        bit [44:0] exp_gaddr1;
         bit [47:0] exp_pa;
         bit [47:0] exp_pa_hi;
         bit        exp_pa_known;
@@ -399,7 +402,7 @@ module tb_load_pipe #(
         return !((&va[63:47]) || !(|va[63:47]));
     endfunction
 
-    // table index of a granule: XOR fold of the granule address
+    // set of a granule: XOR fold of the granule address
     function automatic bit [GIDX_W-1:0] gran_hash(bit [44:0] g);
         bit [GIDX_W-1:0] idx;
         idx = 0;
@@ -592,10 +595,11 @@ module tb_load_pipe #(
         x.exp_unres    = half_unres[0] || (x.split && half_unres[1]);
         x.exp_bound    = half_unres[0] ? half_bound[0] : 0;
         if (x.split && half_unres[1] && half_bound[1] > x.exp_bound) x.exp_bound = half_bound[1];
-        x.exp_gran0    = gran_hash(half_pa[0][47:3]);
+        x.exp_gaddr0   = half_pa[0][47:3];
+        x.exp_gaddr1   = x.split ? {half_pa[1][47:6], 3'b000} : half_pa[0][47:3] + 45'd1;
+        x.exp_gran0    = gran_hash(x.exp_gaddr0);
         x.exp_gran1_en = x.split || (half_pa[0][2:0] + nb > 8);
-        x.exp_gran1    = x.split ? gran_hash({half_pa[1][47:6], 3'b000}) :
-                                   gran_hash(half_pa[0][47:3] + 45'd1);
+        x.exp_gran1    = gran_hash(x.exp_gaddr1);
         x.exp_pa       = half_pa[0];
         x.exp_pa_hi    = x.split ? half_pa[1] : half_pa[0];
         x.exp_pa_known = !(half_tlb_miss[0] || (x.split && half_tlb_miss[1]));
@@ -1223,6 +1227,14 @@ module tb_load_pipe #(
                   x.exp_gran1_en
                   ));
         if (x.exp_pa_known && !x.exp_fault && x.exp_gran1_en) st_gran1++;
+
+        // tags of both granules as the load queue takes them from pa and pa_hi
+        if (x.exp_pa_known && !x.exp_fault &&
+            (wr_pa[3+GIDX_W+:GTAG_W] !== x.exp_gaddr0[GIDX_W+:GTAG_W] ||
+             (x.exp_gran1_en && wr_pa_hi[GIDX_W-3+:GTAG_W] !== x.exp_gaddr1[GIDX_W+:GTAG_W])))
+            error($sformatf("load %h va %h: granule tags %h %h expected %h %h", x.tag, x.va, wr_pa[3+GIDX_W+:GTAG_W],
+                            wr_pa_hi[GIDX_W-3+:GTAG_W], x.exp_gaddr0[GIDX_W+:GTAG_W],
+                            x.exp_gaddr1[GIDX_W+:GTAG_W]));
 
         // stamps and wrap
         b0    = bucket_of(x.va);
