@@ -20,9 +20,12 @@ const
   RUN_WRITES    : 2;
   RUN_FLUSHES   : 1;
   SQ_ENTRIES    : 3;
-  CHUNK_MAX     : 7;
+  CHUNK_MAX     : 11;
   LINE_CHUNKS   : 4;
-  SLOT_COUNT    : 3;
+  GRANULE_MAX   : 5;
+  SET_COUNT     : 2;
+  WAY_COUNT     : 2;
+  TAG_MAX       : 2;
   SEQ_COUNT     : 8;
   OPTION_MAX    : 4;
 
@@ -167,7 +170,12 @@ type
 
   -- Address check: 4-byte chunks, 8-byte granules, 16-byte lines
   Chunk       : 0..CHUNK_MAX;
-  Slot        : 0..SLOT_COUNT-1;
+  GranuleId   : 0..GRANULE_MAX;
+  GranuleHalf : 0..1;
+  SetId       : 0..SET_COUNT-1;
+  WayId       : 0..WAY_COUNT-1;
+  WayChoice   : 0..WAY_COUNT;
+  Tag         : 0..TAG_MAX;
   SeqNumber   : 0..SEQ_COUNT-1;
   SeqStart    : 0..3;
   EntryId     : 0..SQ_ENTRIES-1;
@@ -195,10 +203,21 @@ type
 
   SqArray : array[EntryId] of SqEntry;
 
-  Granule : record
+  GranuleWay : record
     valid  : boolean;
+    tag    : Tag;
     number : SeqNumber;
+    mask   : array[GranuleHalf] of boolean;
   end;
+
+  GranuleSet : record
+    way           : array[WayId] of GranuleWay;
+    evicted_valid : boolean;
+    evicted       : SeqNumber;
+    last          : WayId;
+  end;
+
+  GranuleTable : array[SetId] of GranuleSet;
 
   CheckedLoad : record
     phase           : CheckPhase;
@@ -218,7 +237,7 @@ type
     enabled   : boolean;
     seq_start : SeqNumber;
     seq       : SeqNumber;
-    table     : array[Slot] of Granule;
+    table     : GranuleTable;
     expect    : array[EntryId] of SeqNumber;
     memory    : array[Chunk] of Value;
     broken    : boolean;
@@ -1736,8 +1755,8 @@ end;
 -- Address check of the unresolved flag
 -- ============================================================================
 
--- Chunks are four bytes, granules two chunks and lines four chunks. Store k
--- writes the value k+1, and memory starts at zero.
+-- Chunks are four bytes, granules two chunks and lines four chunks, over
+-- three lines. Store k writes the value k+1, and memory starts at zero.
 
 function LineEnd(c : Chunk) : Chunk;
 begin
@@ -1749,11 +1768,30 @@ begin
   return first / LINE_CHUNKS != last / LINE_CHUNKS;
 end;
 
--- The table hash folds the granule number into three slots, so granules 0
--- and 3 alias.
-function SlotOf(c : Chunk) : Slot;
+function GranuleOf(c : Chunk) : GranuleId;
 begin
-  return (c / 2) % SLOT_COUNT;
+  return c / 2;
+end;
+
+-- The set index is one bit (GRAN_SET_W = 1), so the XOR fold is the parity
+-- of the granule number. Sets 0 and 1 hold granules 0, 3, 5 and 1, 2, 4,
+-- and the two granules of a line fall in different sets.
+function SetOf(g : GranuleId) : SetId;
+begin
+  return (g + g / 2 + g / 4) % 2;
+end;
+
+function TagOf(g : GranuleId) : Tag;
+begin
+  return g / 2;
+end;
+
+function InBound(seq : SeqNumber; number : SeqNumber;
+                 distance : Distance) : boolean;
+var gap : 0..SEQ_COUNT-1;
+begin
+  gap := (seq + SEQ_COUNT - number) % SEQ_COUNT;
+  return gap >= 1 & gap <= distance;
 end;
 
 function LoadFirst() : Chunk;
@@ -1778,8 +1816,9 @@ begin
   return 0;
 end;
 
--- Option 0 is a FENCE.TSO. The others place a store against the load. The
--- far load serves one earlier rule only.
+-- Option 0 is a FENCE.TSO. The others place a store against the load.
+-- Granules 1, 2 and 4 (chunks 2 to 5, 8 and 9) share a set, so three
+-- granules can meet in it. The far load serves one earlier rule only.
 procedure SetEntry(k : EntryId; option : Option);
 var first : Chunk;
     last  : Chunk;
@@ -1791,7 +1830,7 @@ begin
     switch option
     case 1: first := 1; last := 2;
     case 2: first := 2; last := 2;
-    case 3: first := 7; last := 7;
+    case 3: first := 8; last := 8;
     case 4: first := 4; last := 4;
     else
     end;
@@ -1800,7 +1839,7 @@ begin
     case 1: first := 3; last := 3;
     case 2: first := 4; last := 4;
     case 3: first := 3; last := 4;
-    case 4: first := 7; last := 7;
+    case 4: first := 8; last := 8;
     else
     end;
   case SHAPE_NEXT:
@@ -1866,20 +1905,136 @@ begin
   return check_load.phase = CL_COMMITTED & AllLeft(sq);
 end;
 
--- A granule of the load holds a number from its bound up to the load
-function TableHit(seq : SeqNumber; table : array[Slot] of Granule;
-                  distance : Distance) : boolean;
-var gap : 0..SEQ_COUNT-1;
+-- A way holds the tag of a load granule, a number from the bound up to the
+-- load and a chunk of the load
+function WayHit(seq : SeqNumber; table : GranuleTable;
+                distance : Distance) : boolean;
+var g : GranuleId;
 begin
   for c : Chunk do
-    if c >= LoadFirst() & c <= LoadLast() & table[SlotOf(c)].valid then
-      gap := (seq + SEQ_COUNT - table[SlotOf(c)].number) % SEQ_COUNT;
-      if gap >= 1 & gap <= distance then
+    if c >= LoadFirst() & c <= LoadLast() then
+      g := GranuleOf(c);
+      for w : WayId do
+        alias way : table[SetOf(g)].way[w] do
+          if way.valid & way.tag = TagOf(g) & way.mask[c % 2]
+             & InBound(seq, way.number, distance) then
+            return true;
+          end;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- The set of a load granule evicted a way written inside the bound
+function EvictedHit(seq : SeqNumber; table : GranuleTable;
+                    distance : Distance) : boolean;
+begin
+  for c : Chunk do
+    if c >= LoadFirst() & c <= LoadLast() then
+      alias set : table[SetOf(GranuleOf(c))] do
+        if set.evicted_valid & InBound(seq, set.evicted, distance) then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function Writes(k : EntryId; low : Chunk; high : Chunk) : boolean;
+begin
+  return !sq[k].fence & sq[k].first <= high & sq[k].last >= low;
+end;
+
+-- Replays that the table can raise for a load not marked wrapped: a store
+-- inside the bound wrote a granule of the load in which some store wrote a
+-- chunk of the load, or three granules of one set of the load were written
+-- inside the bound
+function ReplayAllowed(distance : Distance) : boolean;
+var written : 0..GRANULE_MAX+1;
+begin
+  for c : Chunk do
+    if c >= LoadFirst() & c <= LoadLast() then
+      if (exists k : EntryId do k + distance >= SQ_ENTRIES
+            & Writes(k, GranuleOf(c) * 2, GranuleOf(c) * 2 + 1) end)
+         & (exists k : EntryId do Writes(k, c, c) end) then
+        return true;
+      end;
+      written := 0;
+      for g : GranuleId do
+        if SetOf(g) = SetOf(GranuleOf(c))
+           & exists k : EntryId do k + distance >= SQ_ENTRIES
+               & Writes(k, g * 2, g * 2 + 1) end then
+          written := written + 1;
+        end;
+      end;
+      if written >= 3 then
         return true;
       end;
     end;
   end;
   return false;
+end;
+
+-- A write goes to the way holding its tag, else to an invalid way, way 0
+-- first, else to the way not written last, whose number is then evicted.
+-- With three counter bits and blocks of four numbers the block test has a
+-- single bit, so a tag hit always merges the mask.
+procedure WriteGranule(g : GranuleId; low : Chunk; high : Chunk;
+                       number : SeqNumber);
+var found : WayChoice;
+    hit   : boolean;
+begin
+  alias set : achk.table[SetOf(g)] do
+    found := WAY_COUNT;
+    for w : WayId do
+      if found = WAY_COUNT & set.way[w].valid & set.way[w].tag = TagOf(g) then
+        found := w;
+      end;
+    end;
+    hit := found != WAY_COUNT;
+    for w : WayId do
+      if found = WAY_COUNT & !set.way[w].valid then
+        found := w;
+      end;
+    end;
+    if found = WAY_COUNT then
+      found := WAY_COUNT - 1 - set.last;
+      set.evicted_valid := true;
+      set.evicted       := set.way[found].number;
+      cover "a granule write evicts a valid way" true;
+    end;
+
+    if !hit then
+      set.way[found].valid := true;
+      set.way[found].tag   := TagOf(g);
+      for h : GranuleHalf do
+        set.way[found].mask[h] := false;
+      end;
+    end;
+    set.way[found].number := number;
+    for h : GranuleHalf do
+      if g * 2 + h >= low & g * 2 + h <= high then
+        set.way[found].mask[h] := true;
+      end;
+    end;
+    set.last := found;
+  end;
+end;
+
+-- The way written last counts only while both ways are valid, so it is left
+-- undefined until the next write.
+procedure ClearTable();
+begin
+  undefine achk.table;
+  for s : SetId do
+    for w : WayId do
+      achk.table[s].way[w].valid := false;
+    end;
+    achk.table[s].evicted_valid := false;
+  end;
 end;
 
 -- Store queue search of one line of the load, in L2
@@ -1996,9 +2151,7 @@ begin
   undefine achk.seq;
   if achk.enabled then
     achk.seq := achk.seq_start;
-    for s : Slot do
-      achk.table[s].valid := false;
-    end;
+    ClearTable();
   end;
   achk.broken := false;
 end;
@@ -2135,7 +2288,7 @@ ruleset issue : boolean; resolve : EntryChoice; commit : boolean do
     old_load   : CheckedLoad;
     old_memory : array[Chunk] of Value;
     old_seq    : SeqNumber;
-    old_table  : array[Slot] of Granule;
+    old_table  : GranuleTable;
     head       : EntryChoice;
     number     : SeqNumber;
     low        : Chunk;
@@ -2145,6 +2298,7 @@ ruleset issue : boolean; resolve : EntryChoice; commit : boolean do
     wrap       : boolean;
     mark       : boolean;
     hit        : boolean;
+    evicted    : boolean;
   begin
     old_sq     := sq;
     old_load   := check_load;
@@ -2203,9 +2357,12 @@ ruleset issue : boolean; resolve : EntryChoice; commit : boolean do
           for c : Chunk do
             if c >= low & c <= high then
               achk.memory[c] := head + 1;
-              if achk.enabled then
-                achk.table[SlotOf(c)].valid  := true;
-                achk.table[SlotOf(c)].number := number;
+            end;
+          end;
+          if achk.enabled then
+            for g : GranuleId do
+              if g * 2 <= high & g * 2 + 1 >= low then
+                WriteGranule(g, low, high, number);
               end;
             end;
           end;
@@ -2229,11 +2386,9 @@ ruleset issue : boolean; resolve : EntryChoice; commit : boolean do
     -- a wrap clears the table, and the clear wins over this cycle's writes
     if wrap then
       cover "a counter wrap clears a written table"
-        exists s : Slot do achk.table[s].valid end;
-      for s : Slot do
-        achk.table[s].valid := false;
-        undefine achk.table[s].number;
-      end;
+        exists s : SetId do achk.table[s].evicted_valid
+          | exists w : WayId do achk.table[s].way[w].valid end end;
+      ClearTable();
     end;
     mark := wrap & achk.form != CHECK_NO_WRAP_MARK;
 
@@ -2320,13 +2475,27 @@ ruleset issue : boolean; resolve : EntryChoice; commit : boolean do
         if !old_load.unresolved then
           check_load.phase := CL_PASSED;
         elsif AllLeft(old_sq) | achk.form = CHECK_EARLY then
+          evicted := false;
           if achk.enabled then
-            hit := old_load.wrapped | TableHit(old_seq, old_table, old_load.distance);
+            hit     := WayHit(old_seq, old_table, old_load.distance);
+            evicted := !hit & EvictedHit(old_seq, old_table, old_load.distance);
+            hit     := old_load.wrapped | hit | evicted;
+            if achk.form = CHECK_PLAN & hit & !old_load.wrapped
+               & !ReplayAllowed(old_load.distance) then
+              error "a load is replayed with no conflicting write inside its bound";
+            end;
           else
             hit := true;
           end;
           if !hit then
             cover "a flagged load passes the check without a replay" true;
+            cover "a flagged load passes after a write to another granule of its set"
+              exists c : Chunk do c >= LoadFirst() & c <= LoadLast()
+                & exists k : EntryId do k + old_load.distance >= SQ_ENTRIES
+                  & !sq[k].fence & (sq[k].last < LoadFirst() | sq[k].first > LoadLast())
+                  & exists g : GranuleId do SetOf(g) = SetOf(GranuleOf(c))
+                    & (g * 2 + 1 < LoadFirst() | g * 2 > LoadLast())
+                    & Writes(k, g * 2, g * 2 + 1) end end end;
             check_load.phase := CL_PASSED;
           elsif AllLeft(old_sq) then
             for c : Chunk do
@@ -2336,6 +2505,10 @@ ruleset issue : boolean; resolve : EntryChoice; commit : boolean do
             end;
             cover "a replay corrects a stale value"
               exists c : Chunk do c >= LoadFirst() & c <= LoadLast()
+                & old_load.value[c - LoadFirst()] != old_memory[c] end;
+            cover "a replay by the evicted number alone corrects a stale value"
+              evicted & !old_load.wrapped
+              & exists c : Chunk do c >= LoadFirst() & c <= LoadLast()
                 & old_load.value[c - LoadFirst()] != old_memory[c] end;
             check_load.phase := CL_PASSED;
           end;
