@@ -116,7 +116,7 @@ module nb_lsu_fv_load_pipe (
         .LQ_DEPTH  (LQ_DEPTH),
         .SQ_DEPTH  (SQ_DEPTH),
         .EPOCH_W   (1),
-        .GRAN_SET_W(2)
+        .GRAN_SET_W(3)
     ) u_load_pipe (
         .clk             (clk),
         .rst             (rst),

@@ -175,9 +175,11 @@ module nb_lsu_fv_progress #(
     assign chk_ptr  = u_replay.chk_ptr;
 
     nb_lsu_replay #(
-        .LQ_DEPTH(4),
-        .SQ_DEPTH(4),
-        .EPOCH_W (EPOCH_W)
+        .LQ_DEPTH  (4),
+        .SQ_DEPTH  (4),
+        .EPOCH_W   (EPOCH_W),
+        .GRAN_SET_W(3),
+        .GRAN_TAG_W(1)
     ) u_replay (
         .clk                (clk),
         .rst                (rst),
@@ -227,6 +229,8 @@ module nb_lsu_fv_progress #(
         .win_gran0          ('0),
         .win_gran1          ('0),
         .win_gran1_en       ('0),
+        .win_tag0           ('0),
+        .win_tag1           ('0),
         .det_tag            (base_tag + TAG_W'(rpl_depth)),
         .det_pa             ({{(`NB_PA_W - 3) {1'b0}}, det_offset}),
         .det_pa_hi          ('0),

@@ -9,7 +9,8 @@ module nb_lsu_fv_replay #(
     parameter ADDR_CHECK = 0,
     parameter EPOCH_W    = 1,
     parameter SEQ_W      = 3,
-    parameter GRAN_SET_W = 2
+    parameter GRAN_SET_W = 3,
+    parameter GRAN_TAG_W = 3
 ) (
     input logic clk,
 
@@ -154,6 +155,8 @@ module nb_lsu_fv_replay #(
     logic [     PTR_W-1:0] bound          [0:3];
     logic [GRAN_SET_W-1:0] gran0_idx      [0:3];
     logic [GRAN_SET_W-1:0] gran1_idx      [0:3];
+    logic [GRAN_TAG_W-1:0] gran0_tag      [0:3];
+    logic [GRAN_TAG_W-1:0] gran1_tag      [0:3];
     logic [           3:0] gran1_en;
     logic [           3:0] danger;
     logic [           3:0] danger_left    [0:3];
@@ -162,7 +165,6 @@ module nb_lsu_fv_replay #(
     logic [           3:0] danger_out_gran;
     logic [           3:0] danger_out_seen;
     logic [           3:0] danger_out_gran_hi;
-    logic [GRAN_SET_W-1:0] danger_out_idx [0:3];
     logic [           3:0] sq_resolved;
     logic [           3:0] srch_go;
     logic [           3:0] exec_hit;
@@ -209,6 +211,8 @@ module nb_lsu_fv_replay #(
     logic [           4*PTR_W-1:0] win_bound;
     logic [      4*GRAN_SET_W-1:0] win_gran0;
     logic [      4*GRAN_SET_W-1:0] win_gran1;
+    logic [      4*GRAN_TAG_W-1:0] win_tag0;
+    logic [      4*GRAN_TAG_W-1:0] win_tag1;
     logic [                   3:0] win_gran1_en;
     logic                          achk_en;
     logic                          seq_wrap;
@@ -255,6 +259,8 @@ module nb_lsu_fv_replay #(
             win_bound[k*PTR_W+:PTR_W]     = bound[e];
             win_gran0[k*GRAN_SET_W+:GRAN_SET_W] = gran0_idx[e];
             win_gran1[k*GRAN_SET_W+:GRAN_SET_W] = gran1_idx[e];
+            win_tag0[k*GRAN_TAG_W+:GRAN_TAG_W] = gran0_tag[e];
+            win_tag1[k*GRAN_TAG_W+:GRAN_TAG_W] = gran1_tag[e];
             win_gran1_en[k]               = gran1_en[e];
         end
     end
@@ -264,7 +270,8 @@ module nb_lsu_fv_replay #(
         .SQ_DEPTH  (SQ_DEPTH),
         .EPOCH_W   (EPOCH_W),
         .SEQ_W     (SEQ_W),
-        .GRAN_SET_W(GRAN_SET_W)
+        .GRAN_SET_W(GRAN_SET_W),
+        .GRAN_TAG_W(GRAN_TAG_W)
     ) u_replay (
         .clk                (clk),
         .rst                (rst),
@@ -314,6 +321,8 @@ module nb_lsu_fv_replay #(
         .win_gran0          (win_gran0),
         .win_gran1          (win_gran1),
         .win_gran1_en       (win_gran1_en),
+        .win_tag0           (win_tag0),
+        .win_tag1           (win_tag1),
         .det_tag            (base_tag + TAG_W'(rpl_depth)),
         .det_pa             (pa[rpl_idx]),
         .det_pa_hi          (pa[rpl_idx][PA_W-1:OFF_W] + 1'b1),
@@ -649,24 +658,30 @@ module nb_lsu_fv_replay #(
         end
     end
 
-    // granule indexes of each entry, from its address and size
+    // granule sets and tags of each entry, from its address and size
     for (genvar g = 0; g < 4; g++) begin : g_hash
-        logic [8:0] entry_last;
+        logic [           8:0] entry_last;
+        logic [`NB_GRAN_W-1:0] gran0;
+        logic [`NB_GRAN_W-1:0] gran1;
 
-        assign entry_last  = last_byte(pa[g][7:0], size[g]);
-        assign gran1_en[g] = (entry_last[8:3] != {1'b0, pa[g][7:3]});
+        assign entry_last   = last_byte(pa[g][7:0], size[g]);
+        assign gran1_en[g]  = (entry_last[8:3] != {1'b0, pa[g][7:3]});
+        assign gran0        = `NB_GRAN_W'(pa[g][7:3]);
+        assign gran1        = `NB_GRAN_W'(entry_last[8:3]);
+        assign gran0_tag[g] = gran0[GRAN_SET_W+:GRAN_TAG_W];
+        assign gran1_tag[g] = gran1[GRAN_SET_W+:GRAN_TAG_W];
 
         nb_lsu_gran_hash #(
             .IDX_W(GRAN_SET_W)
         ) u_hash0 (
-            .gran(`NB_GRAN_W'(pa[g][7:3])),
+            .gran(gran0),
             .idx (gran0_idx[g])
         );
 
         nb_lsu_gran_hash #(
             .IDX_W(GRAN_SET_W)
         ) u_hash1 (
-            .gran(`NB_GRAN_W'(entry_last[8:3])),
+            .gran(gran1),
             .idx (gran1_idx[g])
         );
     end
@@ -826,7 +841,6 @@ module nb_lsu_fv_replay #(
                 if (danger_out[i]) begin
                     danger_left[i][sq_head_idx] <= 1'b0;
                     danger_out_seen[i]          <= 1'b1;
-                    danger_out_idx[i]           <= danger_out_gran[i] ? gran1_idx[i] : gran0_idx[i];
                     danger_out_gran_hi[i]       <= danger_out_gran[i];
                 end
                 snoop_seen[i] <= snoop_seen[i] ||
@@ -1173,30 +1187,72 @@ module nb_lsu_fv_replay #(
         end
     end
 
-    localparam GRAN_ENTRIES = 1 << GRAN_SET_W;
+    localparam GRAN_SETS = 1 << GRAN_SET_W;
+    localparam GRAN_WAYS = 2 * GRAN_SETS;
 
-    logic [      3:0] cap_valid;
-    logic [PTR_W-1:0] cap_ptr;
-    logic [      3:0] look_valid;
-    logic [      3:0] look_hit;
-    logic [PTR_W-1:0] look_ptr;
-    logic             numbers_ok;
-    logic             danger_ok;
-    logic             table_ok;
-    logic [GRAN_SET_W-1:0] head_gran_idx;
+    logic [           3:0] cap_valid;
+    logic [     PTR_W-1:0] cap_ptr;
+    logic [           3:0] look_valid;
+    logic [           3:0] look_hit;
+    logic [     PTR_W-1:0] look_ptr;
+    logic                  numbers_ok;
+    logic                  danger_ok;
+    logic                  table_ok;
+    logic                  sets_ok;
+    logic                  capture_ok;
+    logic                  look_ok;
+    logic [`NB_GRAN_W-1:0] head_gran;
+    logic [GRAN_SET_W-1:0] head_gran_set;
+    logic [GRAN_TAG_W-1:0] head_gran_tag;
     logic [           7:0] head_first_bytes;
 
-    // bytes of a split store's first pass, all in the last granule of its line
+    // granule table
+    logic [ GRAN_WAYS-1:0] way_valid;
+    logic [GRAN_TAG_W-1:0] way_tag     [0:GRAN_WAYS-1];
+    logic [     SEQ_W-1:0] way_num     [0:GRAN_WAYS-1];
+    logic [           7:0] way_bytes   [0:GRAN_WAYS-1];
+    logic [ GRAN_SETS-1:0] set_last;
+    logic [ GRAN_SETS-1:0] evict_valid;
+    logic [     SEQ_W-1:0] evict_num   [0:GRAN_SETS-1];
+
+    assign way_valid   = u_replay.u_store_window.way_valid_reg;
+    assign set_last    = u_replay.u_store_window.set_last_reg;
+    assign evict_valid = u_replay.u_store_window.evict_valid_reg;
+
+    always_comb begin
+        for (int w = 0; w < GRAN_WAYS; w++) begin
+            way_tag[w]   = u_replay.u_store_window.way_tag_reg[w];
+            way_num[w]   = u_replay.u_store_window.way_num_reg[w];
+            way_bytes[w] = u_replay.u_store_window.way_bytes_reg[w];
+        end
+        for (int e = 0; e < GRAN_SETS; e++) begin
+            evict_num[e] = u_replay.u_store_window.evict_num_reg[e];
+        end
+    end
+
+    // first granule of a split store, written by its first pass with the
+    // bytes up to the end of its line
+    assign head_gran        = `NB_GRAN_W'(head_first[8:3]);
+    assign head_gran_tag    = head_gran[GRAN_SET_W+:GRAN_TAG_W];
     assign head_first_bytes = 8'hff << head_first[2:0];
 
     nb_lsu_gran_hash #(
         .IDX_W(GRAN_SET_W)
     ) u_hash_head (
-        .gran(`NB_GRAN_W'(head_first[8:3])),
-        .idx (head_gran_idx)
+        .gran(head_gran),
+        .idx (head_gran_set)
     );
-    logic             capture_ok;
-    logic             look_ok;
+
+    // Number n, written since the last wrap, lies inside the bound of a load
+    // depth entries behind the SQ head: 1 <= count + depth - n <= bound. The
+    // distance is taken without wrapping so that a number a whole counter
+    // period back never reads as inside.
+    function automatic logic in_bound(input logic [SEQ_W-1:0] n, input logic [SEQ_W-1:0] count,
+                                      input logic [PTR_W-1:0] depth, input logic [PTR_W-1:0] bound);
+        logic [SEQ_W:0] distance;
+        distance = {1'b0, count - n} + (SEQ_W + 1)'(depth);
+        return (n <= count) && (distance != '0) && (distance <= (SEQ_W + 1)'(bound));
+    endfunction
 
     assign cap_valid  = u_replay.u_store_window.cap_valid_reg;
     assign cap_ptr    = u_replay.u_store_window.cap_ptr_reg;
@@ -1208,6 +1264,7 @@ module nb_lsu_fv_replay #(
         numbers_ok = 1'b1;
         danger_ok  = 1'b1;
         table_ok   = 1'b1;
+        sets_ok    = 1'b1;
         capture_ok = 1'b1;
         look_ok    = 1'b1;
 
@@ -1221,32 +1278,56 @@ module nb_lsu_fv_replay #(
                               ((used == 3'd0) || (sq_pos[head[IDX_W-1:0]] != sq_head)))) numbers_ok = 1'b0;
 
         if (u_replay.u_store_window.seq_last_reg != seq - SEQ_W'(1)) numbers_ok = 1'b0;
-
-        // the table holds the numbers of stores that left since the last wrap
-        for (int g = 0; g < GRAN_ENTRIES; g++) begin
-            if (u_replay.u_store_window.tbl_valid_reg[g] &&
-                !((u_replay.u_store_window.tbl_num_reg[g] < seq) ||
-                  (drain_second && (u_replay.u_store_window.tbl_num_reg[g] == seq)))) table_ok = 1'b0;
-        end
-
-        // the first pass of a split store has written its granule
-        if (drain_second && !(u_replay.u_store_window.tbl_valid_reg[head_gran_idx] &&
-                              (u_replay.u_store_window.tbl_num_reg[head_gran_idx] == seq) &&
-                              ((u_replay.u_store_window.tbl_bytes_reg[head_gran_idx] & head_first_bytes) ==
-                               head_first_bytes))) table_ok = 1'b0;
         for (int q = 0; q < 4; q++) begin
             if (sq_fence[q] && !sq_resolved[q] && (PTR_W'(IDX_W'(q - sq_head_idx)) < sq_used)) numbers_ok = 1'b0;
         end
 
+        // Every number was written since the last wrap, so none is ahead of
+        // the counter, and only the way written by the first pass of a split
+        // store holds the counter itself. Ways fill from way 0, and an
+        // evicted number exists only in a full set.
+        for (int e = 0; e < GRAN_SETS; e++) begin
+            for (int w = 0; w < 2; w++) begin
+                if (way_valid[2*e+w] && !((way_num[2*e+w] < seq) ||
+                                          (drain_second && (way_num[2*e+w] == seq) &&
+                                           (GRAN_SET_W'(e) == head_gran_set) &&
+                                           (way_tag[2*e+w] == head_gran_tag)))) sets_ok = 1'b0;
+                if (evict_valid[e] && way_valid[2*e+w] && (evict_num[e] > way_num[2*e+w])) sets_ok = 1'b0;
+            end
+            if (evict_valid[e] && !(evict_num[e] < seq)) sets_ok = 1'b0;
+            if (way_valid[2*e+1] && !way_valid[2*e]) sets_ok = 1'b0;
+            if (evict_valid[e] && !way_valid[2*e+1]) sets_ok = 1'b0;
+
+            // the way written last is the younger, and a tag sits in one way
+            if (way_valid[2*e] && way_valid[2*e+1]) begin
+                if (way_num[2*e+set_last[e]] < way_num[2*e+!set_last[e]]) sets_ok = 1'b0;
+                if (way_tag[2*e] == way_tag[2*e+1]) sets_ok = 1'b0;
+            end
+        end
+
+        // the first pass of a split store has written its granule
+        if (drain_second) begin
+            logic held;
+            held = 1'b0;
+            for (int w = 0; w < 2; w++) begin
+                if (way_valid[2*head_gran_set+w] && (way_tag[2*head_gran_set+w] == head_gran_tag) &&
+                    (way_num[2*head_gran_set+w] == seq) &&
+                    ((way_bytes[2*head_gran_set+w] & head_first_bytes) == head_first_bytes)) held = 1'b1;
+            end
+            if (!held) table_ok = 1'b0;
+        end
+
         for (int i = 0; i < 4; i++) begin
             logic [     PTR_W-1:0] depth;
-            logic [SEQ_W-1:0]      number;
-            logic [SEQ_W-1:0]      distance;
-            logic [GRAN_SET_W-1:0] idx;
-            depth    = sq_pos[i] - sq_head;
-            number   = seq + SEQ_W'(depth);
-            idx      = danger_out_idx[i];
-            distance = number - u_replay.u_store_window.tbl_num_reg[idx];
+            logic [GRAN_SET_W-1:0] set;
+            logic [GRAN_TAG_W-1:0] tag;
+            logic [           7:0] bytes;
+            logic                  held;
+            depth  = sq_pos[i] - sq_head;
+            set    = danger_out_gran_hi[i] ? gran1_idx[i] : gran0_idx[i];
+            tag    = danger_out_gran_hi[i] ? gran1_tag[i] : gran0_tag[i];
+            bytes  = danger_out_gran_hi[i] ? 8'(load_bytes(pa[i][7:0], size[i]) >> 8) :
+                                             8'(load_bytes(pa[i][7:0], size[i]));
             if (in_queue[i] && done[i]) begin
                 // dangerous stores still in the SQ lie between its head and the load
                 for (int q = 0; q < 4; q++) begin
@@ -1270,20 +1351,21 @@ module nb_lsu_fv_replay #(
                 if (pa[i][PA_W-1:8] != '0) danger_ok = 1'b0;
                 if (danger[i] && !danger_out_seen[i] && (danger_left[i] == 4'b0000)) danger_ok = 1'b0;
                 if ((danger_out_seen[i] || (danger_left[i] != 4'b0000)) && !danger[i]) danger_ok = 1'b0;
-                if (danger_out_seen[i] && (danger_out_gran_hi[i] ? !(gran1_en[i] && (idx == gran1_idx[i])) :
-                                                                    (idx != gran0_idx[i])))
-                    danger_ok = 1'b0;
+                if (danger_out_seen[i] && danger_out_gran_hi[i] && !gran1_en[i]) danger_ok = 1'b0;
 
-                // the granule of a dangerous store that left holds a number
-                // inside the load's bound until a wrap marks the load
+                // The granule of a dangerous store that left sits in a way of
+                // its set with a number inside the load's bound and a byte
+                // that the load reads, or was evicted since and the set's
+                // evicted number is inside the bound, until a wrap marks the
+                // load.
                 if (danger_out_seen[i] && (depth >= bound[i])) danger_ok = 1'b0;
-                if (danger_out_seen[i] && !wrapped[i] &&
-                    !(|(u_replay.u_store_window.tbl_bytes_reg[idx] &
-                        (danger_out_gran_hi[i] ? load_bytes(pa[i][7:0], size[i]) >> 8 :
-                                                 load_bytes(pa[i][7:0], size[i]))))) table_ok = 1'b0;
-                if (danger_out_seen[i] && !wrapped[i] &&
-                    !(u_replay.u_store_window.tbl_valid_reg[idx] && (distance != '0) &&
-                      (SEQ_W'(distance) <= SEQ_W'(bound[i])) && (distance <= SEQ_W'(4)))) table_ok = 1'b0;
+                held = 1'b0;
+                for (int w = 0; w < 2; w++) begin
+                    if (way_valid[2*set+w] && (way_tag[2*set+w] == tag) && (|(way_bytes[2*set+w] & bytes)) &&
+                        in_bound(way_num[2*set+w], seq, depth, bound[i])) held = 1'b1;
+                end
+                if (evict_valid[set] && in_bound(evict_num[set], seq, depth, bound[i])) held = 1'b1;
+                if (danger_out_seen[i] && !wrapped[i] && !held) table_ok = 1'b0;
             end
         end
 
@@ -1296,6 +1378,8 @@ module nb_lsu_fv_replay #(
                  (u_replay.u_store_window.cap_bound_reg[x*PTR_W+:PTR_W] != bound[e]) ||
                  (u_replay.u_store_window.cap_gran0_reg[x*GRAN_SET_W+:GRAN_SET_W] != gran0_idx[e]) ||
                  (u_replay.u_store_window.cap_gran1_reg[x*GRAN_SET_W+:GRAN_SET_W] != gran1_idx[e]) ||
+                 (u_replay.u_store_window.cap_tag0_reg[x*GRAN_TAG_W+:GRAN_TAG_W] != gran0_tag[e]) ||
+                 (u_replay.u_store_window.cap_tag1_reg[x*GRAN_TAG_W+:GRAN_TAG_W] != gran1_tag[e]) ||
                  (u_replay.u_store_window.cap_gran1_en_reg[x] != gran1_en[e]) ||
                  ((x == 0) && (u_replay.u_store_window.cap_bytes_reg != load_bytes(pa[e][7:0], size[e])))))
                 capture_ok = 1'b0;
@@ -1318,6 +1402,7 @@ module nb_lsu_fv_replay #(
             assert (numbers_ok);
             assert (danger_ok);
             assert (table_ok);
+            assert (sets_ok);
             assert (capture_ok);
             assert (look_ok);
         end
