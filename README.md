@@ -105,7 +105,7 @@ section 8).
 | Whole CI run (lint, elab, test with formal beside it, mutants, coverage) on a clean clone with an empty HOME, eight cores, final tree | passed in 19.8 minutes (1,185 s): lint 20 s, elab 2 s, test 770 s with formal beside it (812 s), mutants 70 s, coverage 277 s | at most 30 minutes, `.ci/run` |
 | Whole CI run on two cores of an otherwise idle machine | passed in 46.4 minutes (2,781 s): lint 25 s, elab 1 s, test 1,903 s with formal beside it (1,903 s), mutants 144 s, coverage 704 s | under two hours, `taskset -c 0,1 .ci/run` |
 | Protocol model, two harts, eleven litmus programs, both modes, four filters | 845,092 states, no error | `make model` |
-| Protocol model, load pipe, pipelined replay, store buffer and address check | 1,138,403 states, no error | `make model` |
+| Protocol model, load pipe, pipelined replay, store buffer and address check (two sets of two ways) | 1,138,407 states, no error, 31 of 31 covers reached | `make model` |
 | Synthesis at 360 MHz, ASAP7 slow corner: cells and area | 459,226 cells (84,339 registers, 2 macros), 66,030 um² | `make synth` |
 | Synthesis: worst setup slack, fan-out wires and layout estimate | +108.0 ps and +140.7 ps | `make synth` |
 | Layout at full size (release check): cells after synthesis and after layout, macros | 457,478 and 543,183, both RAM macros placed | `make pnr PNR_SIZE=full` |
