@@ -90,4 +90,20 @@ class nb_tb_pagemap;
     end
   endfunction
 
+  // Set index of the address check's granule table for the page's first granule. The index is
+  // linear in the granule address, so a granule's index is this value XOR the fold of its offset.
+  static function bit [`NB_TB_GRAN_SET_W-1:0] fold(bit [`NB_PA_W-13:0] ppn);
+    bit [`NB_GRAN_W-1:0] granule;
+    fold    = '0;
+    granule = {ppn, {(`NB_PAGE_OFF_W - 3){1'b0}}};
+    for (int j = 0; j < `NB_GRAN_W; j++) fold[j % `NB_TB_GRAN_SET_W] ^= granule[j];
+  endfunction
+
+  // Low page-number bits whose flip changes the fold by the value given and nothing else
+  static function bit [`NB_PA_W-13:0] unfold(bit [`NB_TB_GRAN_SET_W-1:0] change);
+    unfold = '0;
+    for (int k = 0; k < `NB_TB_GRAN_SET_W; k++)
+      unfold[k] = change[(k + `NB_PAGE_OFF_W - 3) % `NB_TB_GRAN_SET_W];
+  endfunction
+
 endclass

@@ -370,10 +370,23 @@ class nb_tb_gen;
     sc_countdown = 0;
   endfunction
 
-  function bit [`NB_PA_W-13:0] fresh_ppn();
+  // A salt moves the page without drawing more, so every later draw of the run stays
+  function bit [`NB_PA_W-13:0] fresh_ppn(bit [`NB_PA_W-13:0] salt = '0);
     bit [`NB_PA_W-13:0] ppn;
     do begin
-      ppn = {$urandom(), $urandom()};
+      ppn = {$urandom(), $urandom()} ^ salt;
+    end while (ppn inside {used_ppn});
+    used_ppn.push_back(ppn);
+    return ppn;
+  endfunction
+
+  // Drawn as above, then moved to the set-index fold given by its low bits
+  function bit [`NB_PA_W-13:0] fresh_ppn_folded(bit [`NB_TB_GRAN_SET_W-1:0] fold,
+                                                bit [`NB_PA_W-13:0] salt = '0);
+    bit [`NB_PA_W-13:0] ppn;
+    do begin
+      ppn = {$urandom(), $urandom()} ^ salt;
+      ppn = ppn ^ nb_tb_pagemap::unfold(nb_tb_pagemap::fold(ppn) ^ fold);
     end while (ppn inside {used_ppn});
     used_ppn.push_back(ppn);
     return ppn;

@@ -192,6 +192,12 @@ class nb_tb_prog_run extends nb_tb_directed;
   localparam int TOP_STORES             = 4;
 
   nb_tb_trace trace;
+  string      placement;
+  int         place_seed;
+  bit [51:0]  data_pages[$];
+  bit         fold_drawn;
+  bit [`NB_TB_GRAN_SET_W-1:0] page_fold;
+  bit [`NB_TB_GRAN_SET_W-1:0] odd_page_change;
   longint     scheduled_for[int];
   int         commits_of[int];
   int         log_checks;
@@ -239,6 +245,7 @@ class nb_tb_prog_run extends nb_tb_directed;
     end
     if (age_ordered) cfg.tlb_miss_pct = 0;
     if ($value$plusargs("TLB_MISS=%d", value)) cfg.tlb_miss_pct = value;
+    pick_placement();
     if (age_ordered) begin
       cfg.issue_idle_pct = 0;
       addr_jitter_max    = $urandom_range(3, 1);
@@ -253,11 +260,64 @@ class nb_tb_prog_run extends nb_tb_directed;
     return 1;
   endfunction
 
-  // The rate runs start with an empty DTLB, so every page misses once
+  // ------------------------------------------------------------------------
+  // Placement of the data pages
+  // ------------------------------------------------------------------------
+  function void pick_placement();
+    int bit_index;
+    placement       = "drawn";
+    place_seed      = 0;
+    odd_page_change = '0;
+    void'($value$plusargs("PLACE=%s", placement));
+    void'($value$plusargs("PLACE_SEED=%d", place_seed));
+    if (placement.len() > 8 && placement.substr(0, 7) == "fold_bit") begin
+      bit_index = placement.substr(8, placement.len() - 1).atoi();
+      if (bit_index < 0 || bit_index >= `NB_TB_GRAN_SET_W ||
+          placement != $sformatf("fold_bit%0d", bit_index))
+        $fatal(1, "+PLACE=%s names no bit of the %0d-bit fold", placement, `NB_TB_GRAN_SET_W);
+      odd_page_change[bit_index] = 1'b1;
+    end else if (!(placement inside {"drawn", "fold_eq"})) $fatal(1, "unknown +PLACE=%s", placement);
+  endfunction
+
+  function bit [`NB_TB_GRAN_SET_W-1:0] fold_of_page(bit [51:0] vpn);
+    return vpn[0] ? page_fold ^ odd_page_change : page_fold;
+  endfunction
+
+  // A page seed other than 0 gives each page its own salt, so the pages move apart
+  function bit [`NB_PA_W-13:0] page_salt(bit [51:0] vpn);
+    bit [63:0] hash;
+    if (place_seed == 0) return '0;
+    hash = ({12'h0, vpn} + 64'(place_seed) * 64'hD6E8_FEB8_6659_FD93) * 64'h9E37_79B9_7F4A_7C15;
+    return hash[63:64-(`NB_PA_W-12)];
+  endfunction
+
+  // Under a fold rule the first page is drawn freely and sets the fold, and each later page is
+  // drawn as usual and then moved to its fold, so the run keeps every other draw. The rate runs
+  // start with an empty DTLB, so every page misses once.
   function void map_page(bit [51:0] vpn);
+    bit [`NB_PA_W-13:0] ppn;
     if (gen.pagemap.pages.exists(vpn)) return;
-    gen.pagemap.map(vpn, gen.fresh_ppn(), 1'b0, `NB_TLB_OK);
+    if (placement == "drawn" || !fold_drawn) begin
+      ppn        = gen.fresh_ppn(page_salt(vpn));
+      page_fold  = nb_tb_pagemap::fold(ppn) ^ (vpn[0] ? odd_page_change : '0);
+      fold_drawn = 1'b1;
+    end else ppn = gen.fresh_ppn_folded(fold_of_page(vpn), page_salt(vpn));
+    gen.pagemap.map(vpn, ppn, 1'b0, `NB_TLB_OK);
+    data_pages.push_back(vpn);
     if (!age_ordered) tlb.present[vpn] = 1'b1;
+  endfunction
+
+  function void report_placement();
+    bit [51:0] vpns[$];
+    string     line;
+    vpns = data_pages;
+    vpns.sort();
+    line = "";
+    foreach (vpns[i])
+      line = {line, $sformatf(" %0h:%0h:%0h", vpns[i], gen.pagemap.pages[vpns[i]].ppn,
+                              nb_tb_pagemap::fold(gen.pagemap.pages[vpns[i]].ppn))};
+    $display("place: %s, page seed %0d, page, physical page and its %0d-bit set-index fold:%s",
+             placement, place_seed, `NB_TB_GRAN_SET_W, line);
   endfunction
 
   virtual function void build_program();
@@ -307,6 +367,7 @@ class nb_tb_prog_run extends nb_tb_directed;
     end
     $display("trace: %s, %0d ops, %0d image bytes, %0d pages", trace.name, trace.ops.size(),
              trace.image.num(), gen.pagemap.pages.num());
+    report_placement();
   endfunction
 
   // ------------------------------------------------------------------------
@@ -581,7 +642,9 @@ class nb_tb_prog_run extends nb_tb_directed;
     $display("prog %s: %0d replays in %0d committed loads, %0d.%0d per thousand (target at most %0d)",
              trace.name, replays, loads, replays * 1000 / loads, (replays * 10000 / loads) % 10,
              REPLAY_LIMIT_PER_MILLE);
-    if (rate_target && replays * 1000 > loads * REPLAY_LIMIT_PER_MILLE)
+    // A placement sweep judges the rates itself, so that only other faults fail its runs
+    if (rate_target && !$test$plusargs("RATE_REPORT") &&
+        replays * 1000 > loads * REPLAY_LIMIT_PER_MILLE)
       nb_tb_fail($sformatf("prog %s: %0d.%0d replays per thousand committed loads, above %0d",
                            trace.name, replays * 1000 / loads, (replays * 10000 / loads) % 10,
                            REPLAY_LIMIT_PER_MILLE));
