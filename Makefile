@@ -21,6 +21,8 @@ LITMUS     ?=
 PROG       ?=
 CYCLES     ?=
 ITER       ?= 10000
+PLACE      ?=
+PLACE_SEED ?=
 
 # ----------------------------------------------------------------------------
 # Regression
@@ -75,6 +77,14 @@ PROG_TESTS += copy_align.rvwmo.201 copy_align.tso.202 copy_align.rvwmo.203 copy_
 PROG_RATE_TESTS += copy_align.rvwmo.211 copy_align.rvwmo.212 copy_align.rvwmo.213 \
               copy_align.rvwmo.214 copy_align.rvwmo.215 copy_align.rvwmo.216
 
+# A copy over half a page within one page, whose granules 0x101 apart fold alike at 8 bits
+PROG_RATE_TESTS += copy_align.rvwmo.230
+
+# Rate runs with the data pages placed by a rule of set-index folds, named
+# prog_rate_<rule>.<program>.<mode>.<seed>
+PLACE_RATE_TESTS := fold_eq.copy_align.rvwmo.214 fold_eq.copy_align.tso.326 \
+              fold_eq.memmove.rvwmo.113 fold_bit1.copy_align.rvwmo.246 fold_bit1.memmove.rvwmo.113
+
 # Two harts: random traffic under each filter, the replay-rate target, and every litmus shape
 # at the simulation's own count of runs
 TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all.rvwmo.44 \
@@ -116,7 +126,8 @@ VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
 UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
 TOP_IDS    := $(addprefix top.,$(TOP_TESTS) $(TOP_OPEN_TESTS))
 VL_IDS     := $(addprefix vl.,$(VL_TESTS))
-PROG_IDS   := $(addprefix prog.,$(PROG_TESTS)) $(addprefix prog_rate.,$(PROG_RATE_TESTS))
+PROG_IDS   := $(addprefix prog.,$(PROG_TESTS)) $(addprefix prog_rate.,$(PROG_RATE_TESTS)) \
+              $(addprefix prog_rate_,$(PLACE_RATE_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) $(PROG_IDS) selftest.graph
 
 # Start order, longest runs first. The Verilator runs lead because they wait
@@ -188,7 +199,7 @@ single:
 	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
 	  +TEST=$(or $(TEST),$(if $(PROG),prog,$(if $(LITMUS),litmus,mp_random))) \
 	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
-	  $(if $(CYCLES),+CYCLES=$(CYCLES)))
+	  $(if $(CYCLES),+CYCLES=$(CYCLES)) $(if $(PLACE),+PLACE=$(PLACE)) $(if $(PLACE_SEED),+PLACE_SEED=$(PLACE_SEED)))
 
 # Build every test program and check its trace against itself
 progs:
@@ -281,21 +292,34 @@ $(BUILD)/test/top.%.result:
 	   > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/top.$*,top.$*)
 
-# Each run builds its own trace, so that runs of one program never share files
-prog_run = python3 dv/tests/trace.py --check --seed $(call top_seed,$(2)) --out $(BUILD)/test/$(1).$(2) \
-             dv/tests/cases/$(call top_name,$(2)).S && \
-           $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(call SIM_CACHE,$(MODEL_DIR)/base) $(SVA_FILES) \
-             +TEST=$(1) +MODE=$(call top_mode,$(2)) +PROG=$(BUILD)/test/$(1).$(2)/$(call top_name,$(2)).trace)
+# Test $(1) of <program>.<mode>.<seed> $(2) on the trace in folder $(3), further plusargs in $(4)
+prog_sim = $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(call SIM_CACHE,$(MODEL_DIR)/base) $(SVA_FILES) \
+             +TEST=$(1) +MODE=$(call top_mode,$(2)) +PROG=$(3)/$(call top_name,$(2)).trace $(4))
+
+# Each run builds its own trace in the folder of its id $(3), so that runs of one program never
+# share files
+prog_run = python3 dv/tests/trace.py --check --seed $(call top_seed,$(2)) --out $(BUILD)/test/$(3) \
+             dv/tests/cases/$(call top_name,$(2)).S && $(call prog_sim,$(1),$(2),$(BUILD)/test/$(3),$(4))
 
 $(BUILD)/test/prog.%.result:
 	@mkdir -p $(BUILD)/test
-	@rc=0; { $(call prog_run,prog,$*); } > $(BUILD)/test/prog.$*.log 2>&1 || rc=$$?; \
+	@rc=0; { $(call prog_run,prog,$*,prog.$*); } > $(BUILD)/test/prog.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/prog.$*,prog.$*)
 
 $(BUILD)/test/prog_rate.%.result:
 	@mkdir -p $(BUILD)/test
-	@rc=0; { $(call prog_run,prog_rate,$*); } > $(BUILD)/test/prog_rate.$*.log 2>&1 || rc=$$?; \
+	@rc=0; { $(call prog_run,prog_rate,$*,prog_rate.$*); } > $(BUILD)/test/prog_rate.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/prog_rate.$*,prog_rate.$*)
+
+# The rule of a placement run is the first field of its stem
+place_rule = $(word 1,$(subst ., ,$(1)))
+place_run  = $(patsubst $(call place_rule,$(1)).%,%,$(1))
+
+$(BUILD)/test/prog_rate_%.result:
+	@mkdir -p $(BUILD)/test
+	@rc=0; { $(call prog_run,prog_rate,$(call place_run,$*),prog_rate_$*,+PLACE=$(call place_rule,$*)); } \
+	   > $(BUILD)/test/prog_rate_$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/prog_rate_$*,prog_rate_$*)
 
 # ----------------------------------------------------------------------------
 # Top-level testbench in Verilator

@@ -15,8 +15,38 @@ data corruption or a hang.
 1.1 Failing Tests and Missed Targets
 ------------------------------------
 
-No test of the regression fails and no target is missed, so this section
-holds no table.
+The runs below exceed the replay-rate target of at most 50 replays per
+thousand committed loads on the RTL of release 1.3. Its granule table is
+direct mapped with 256 entries and no tag, while section 5.4 of the interface
+specification gives sets of tagged ways. A flagged load therefore replays when
+an in-bound store wrote a byte at the same place in any granule with the same index,
+whatever its page. The figures are those printed by each run, with the
+counters REPLAY_UNRES and CHECK_SAVED.
+
+.. list-table:: Failing tests and missed targets
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - No.
+     - Test or target
+     - Measured and cause
+   * - KT-10
+     - ``prog_rate_fold_eq.copy_align.rvwmo.214``
+     - 97.1 per thousand (999 replays in 10,283 loads, REPLAY_UNRES 946,
+       CHECK_SAVED 0). The copy runs forward 0x1001 bytes apart, so with equal
+       page folds each source load shares its entry with the destination
+       store just before it.
+   * - KT-11
+     - ``prog_rate_fold_eq.copy_align.tso.326``
+     - 78.8 per thousand (851 replays in 10,791 loads, REPLAY_UNRES 807,
+       CHECK_SAVED 467). The same copy shape at 0x1005 bytes in TSO mode.
+   * - KT-12
+     - ``prog_rate.copy_align.rvwmo.230``
+     - 58.3 per thousand (602 replays in 10,318 loads, REPLAY_UNRES 567,
+       CHECK_SAVED 692) at the default placement. The copy runs forward 0x80B
+       bytes within one page. At an 8-bit index a granule ``g`` below 0x100
+       in a page shares its entry with ``g + 0x101`` when ``g`` is even and
+       with ``g + 0xFF`` when it is odd, whatever the page.
 
 1.2 Weaknesses
 --------------

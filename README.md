@@ -90,7 +90,7 @@ section 8).
 | Regression (unit, top-level with one and two harts, litmus, programs, Verilator, checker self-test) | 180 pass, none fails | `make test` |
 | Load-to-use on an L1D hit, with SQ and with store buffer forwarding | 4 cycles in every case (16 of 16 loads each) | 4 cycles, `make test TEST=load_to_use SEED=91` |
 | Two loads and one store committed per cycle, independent always-hitting RVWMO traffic, 20,000 cycles | 100.0% of cycles | at least 95%, `make test TEST=throughput SEED=93` |
-| Replays per thousand committed loads, ISA-simulator programs with no invalidations, each page at a physical page drawn from the run's seed (committed loads in parentheses) | memmove 6.7 (11,990), list_walk 5.1 (10,149), store_loop 0.1 (10,123, two replays), atomic_counter 3.3 (603, two replays, its loop bound by its atomics, known issue KW-32), producer_consumer 1.9 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196) | at most 50, `make test` (`prog_rate.*`) |
+| Replays per thousand committed loads, ISA-simulator programs with no invalidations, each page at a physical page drawn from the run's seed (committed loads in parentheses) | memmove 6.7 (11,990), list_walk 5.1 (10,149), store_loop 0.1 (10,123, two replays), atomic_counter 3.3 (603, two replays, its loop bound by its atomics, known issue KW-32), producer_consumer 1.9 (10,081), copy_align at six drawn alignments 0.0 to 2.1 (10,108 to 11,196). Three rate runs exceed the target on this RTL (known issues KT-10 to KT-12) | at most 50, `make test` (`prog_rate.*`, `prog_rate_*`) |
 | Replays under two-hart traffic with one invalidation per 50 cycles, pages at physical pages drawn from the seed | 17.5% of committed loads (10.9 per thousand for an unresolved store, 164.2 for an epoch, 185.2 removed by the check) | at most 25%, `make test TEST=mp_target SEED=47` |
 | Replay-port use under the replay-all filter, always-hitting loads | 8,000 replay reads for 8,000 committed loads, 1.00 loads committed per cycle | `make test TEST=replay_port SEED=94` |
 | Litmus MP under TSO, 10,000 runs with random timing | no forbidden outcome (r0=1 r1=0 never seen in 5,012 plain and 4,988 fenced runs) | `make test LITMUS=mp MODE=tso` |
