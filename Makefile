@@ -153,7 +153,8 @@ FIRST_IDS  := $(VL_IDS) $(PROG_IDS) $(addprefix top.,$(TOP_FIRST))
 ORDER_IDS  := $(foreach id,$(FIRST_IDS),$(filter $(id),$(ALL_IDS))) $(filter-out $(FIRST_IDS),$(ALL_IDS))
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ORDER_IDS)))
 
-.PHONY: all lint test regress single progs elab model formal synth pnr clean tool-versions coverage
+.PHONY: all lint test regress single progs elab model formal synth pnr clean tool-versions coverage \
+        rate-sweep
 
 all: lint elab test
 
@@ -332,6 +333,43 @@ $(BUILD)/test/vl.%.result: $(COV_BIN)
 	 $(call judge,$(BUILD)/test/vl.$*,vl.$*); \
 	 if grep -q '^PASS' $(BUILD)/test/vl.$*.result; then mv $(BUILD)/test/vl.$*.dat.part $(BUILD)/test/vl.$*.dat; \
 	 else rm -f $(BUILD)/test/vl.$*.dat.part; fi
+
+# ----------------------------------------------------------------------------
+# Replay rate over drawn page placements (outside CI)
+# ----------------------------------------------------------------------------
+# Every rate run of the regression, once for each page seed 1 to PLACEMENTS under each
+# placement rule in RULES, as <rule>.<page seed>.<program>.<mode>.<seed>. A page seed moves
+# the physical pages alone, and each program and seed builds one trace for all of its runs.
+PLACEMENTS ?= 4
+RULES      ?= drawn
+SWEEP_DIR  := $(BUILD)/sweep
+SWEEP_IDS  := $(foreach rule,$(RULES),$(foreach page,$(shell seq $(PLACEMENTS)), \
+                $(addprefix $(rule).$(page).,$(PROG_RATE_TESTS))))
+SWEEP_LOGS := $(addprefix $(SWEEP_DIR)/,$(addsuffix .log,$(SWEEP_IDS)))
+
+sweep_word  = $(word $(2),$(subst ., ,$(1)))
+sweep_run   = $(call sweep_word,$(1),3).$(call sweep_word,$(1),4).$(call sweep_word,$(1),5)
+sweep_trace = $(SWEEP_DIR)/trace/$(call sweep_word,$(1),3).$(call sweep_word,$(1),5)
+
+rate-sweep:
+	@rm -rf $(SWEEP_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(SWEEP_LOGS) || true
+	@python3 dv/tests/rate_sweep.py $(SWEEP_LOGS)
+
+$(SWEEP_DIR)/trace/%.ready:
+	@mkdir -p $(SWEEP_DIR)/trace
+	@python3 dv/tests/trace.py --check --seed $(call sweep_word,$*,2) --out $(SWEEP_DIR)/trace/$* \
+	   dv/tests/cases/$(call sweep_word,$*,1).S > $(SWEEP_DIR)/trace/$*.log 2>&1
+	@touch $@
+
+$(foreach id,$(SWEEP_IDS),$(eval $(SWEEP_DIR)/$(id).log: $(call sweep_trace,$(id)).ready))
+
+# The summary judges the rate of each run against the target, and its exit status for the rest
+$(SWEEP_LOGS): $(SWEEP_DIR)/%.log: | $(MODEL_DIR)/base.ready
+	@rc=0; $(call prog_sim,prog_rate,$(call sweep_run,$*),$(call sweep_trace,$*), \
+	   +PLACE=$(call sweep_word,$*,1) +PLACE_SEED=$(call sweep_word,$*,2) +RATE_REPORT) \
+	   > $@.part 2>&1 || rc=$$?; \
+	 echo $$rc > $(SWEEP_DIR)/$*.exit; mv $@.part $@
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)

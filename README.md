@@ -55,6 +55,7 @@ structure is searched by a store address or a snoop address. The memory model
 | `make pnr PNR_SIZE=full` | Layout of the whole full-size block with its sign-off checks, equivalence checks and gate-level tests, the release check of layout (outside CI, about an hour) |
 | `make pnr` | The same steps on the block at reduced sizes, the quick layout run (about 20 minutes) |
 | `make progs` | Build the test programs and check their traces |
+| `make rate-sweep PLACEMENTS=4` | Every replay-rate run again at four more drawn page placements, with the mean and worst rate of each program (outside CI, `RULES=` adds the placement rules of `dv/tests/README.rst`) |
 | `make tool-versions` | Print the versions of the simulator and the synthesis, layout and equivalence tools |
 
 Test programs are kept in `dv/tests/cases/`, and `PROG=` finds a program there
