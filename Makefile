@@ -21,6 +21,8 @@ LITMUS     ?=
 PROG       ?=
 CYCLES     ?=
 ITER       ?= 10000
+PLACE      ?=
+PLACE_SEED ?=
 
 # ----------------------------------------------------------------------------
 # Regression
@@ -75,6 +77,14 @@ PROG_TESTS += copy_align.rvwmo.201 copy_align.tso.202 copy_align.rvwmo.203 copy_
 PROG_RATE_TESTS += copy_align.rvwmo.211 copy_align.rvwmo.212 copy_align.rvwmo.213 \
               copy_align.rvwmo.214 copy_align.rvwmo.215 copy_align.rvwmo.216
 
+# A copy over half a page within one page, whose granules 0x101 apart fold alike at 8 bits
+PROG_RATE_TESTS += copy_align.rvwmo.230
+
+# Rate runs with the data pages placed by a rule of set-index folds, named
+# prog_rate_<rule>.<program>.<mode>.<seed>
+PLACE_RATE_TESTS := fold_eq.copy_align.rvwmo.214 fold_eq.copy_align.tso.326 \
+              fold_eq.memmove.rvwmo.113 fold_bit1.copy_align.rvwmo.246 fold_bit1.memmove.rvwmo.113
+
 # Two harts: random traffic under each filter, the replay-rate target, and every litmus shape
 # at the simulation's own count of runs
 TOP_TESTS  += mp_snoop.tso.41 mp_miss.rvwmo.42 mp_noreorder.tso.43 mp_replay_all.rvwmo.44 \
@@ -116,7 +126,8 @@ VL_TESTS   := random.rvwmo.21 random.tso.22 mp_random.tso.48
 UNIT_IDS   := $(addprefix unit.,$(UNIT_TESTS))
 TOP_IDS    := $(addprefix top.,$(TOP_TESTS) $(TOP_OPEN_TESTS))
 VL_IDS     := $(addprefix vl.,$(VL_TESTS))
-PROG_IDS   := $(addprefix prog.,$(PROG_TESTS)) $(addprefix prog_rate.,$(PROG_RATE_TESTS))
+PROG_IDS   := $(addprefix prog.,$(PROG_TESTS)) $(addprefix prog_rate.,$(PROG_RATE_TESTS)) \
+              $(addprefix prog_rate_,$(PLACE_RATE_TESTS))
 ALL_IDS    := $(UNIT_IDS) $(TOP_IDS) $(VL_IDS) $(PROG_IDS) selftest.graph
 
 # Start order, longest runs first. The Verilator runs lead because they wait
@@ -142,7 +153,8 @@ FIRST_IDS  := $(VL_IDS) $(PROG_IDS) $(addprefix top.,$(TOP_FIRST))
 ORDER_IDS  := $(foreach id,$(FIRST_IDS),$(filter $(id),$(ALL_IDS))) $(filter-out $(FIRST_IDS),$(ALL_IDS))
 RESULTS    := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(ORDER_IDS)))
 
-.PHONY: all lint test regress single progs elab model formal synth pnr clean tool-versions coverage
+.PHONY: all lint test regress single progs elab model formal synth pnr clean tool-versions coverage \
+        rate-sweep
 
 all: lint elab test
 
@@ -188,7 +200,7 @@ single:
 	$(call SIM_RUN,$(TB_F),tb,$(or $(SEED),1),$(SVA_FILES) \
 	  +TEST=$(or $(TEST),$(if $(PROG),prog,$(if $(LITMUS),litmus,mp_random))) \
 	  +MODE=$(or $(MODE),rvwmo) $(if $(LITMUS),+LITMUS=$(LITMUS) +ITER=$(ITER)) $(if $(PROG),+PROG=$(PROG_TRACE)) \
-	  $(if $(CYCLES),+CYCLES=$(CYCLES)))
+	  $(if $(CYCLES),+CYCLES=$(CYCLES)) $(if $(PLACE),+PLACE=$(PLACE)) $(if $(PLACE_SEED),+PLACE_SEED=$(PLACE_SEED)))
 
 # Build every test program and check its trace against itself
 progs:
@@ -281,21 +293,34 @@ $(BUILD)/test/top.%.result:
 	   > $(BUILD)/test/top.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/top.$*,top.$*)
 
-# Each run builds its own trace, so that runs of one program never share files
-prog_run = python3 dv/tests/trace.py --check --seed $(call top_seed,$(2)) --out $(BUILD)/test/$(1).$(2) \
-             dv/tests/cases/$(call top_name,$(2)).S && \
-           $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(call SIM_CACHE,$(MODEL_DIR)/base) $(SVA_FILES) \
-             +TEST=$(1) +MODE=$(call top_mode,$(2)) +PROG=$(BUILD)/test/$(1).$(2)/$(call top_name,$(2)).trace)
+# Test $(1) of <program>.<mode>.<seed> $(2) on the trace in folder $(3), further plusargs in $(4)
+prog_sim = $(call SIM_RUN,$(TB_F),tb,$(call top_seed,$(2)),$(call SIM_CACHE,$(MODEL_DIR)/base) $(SVA_FILES) \
+             +TEST=$(1) +MODE=$(call top_mode,$(2)) +PROG=$(3)/$(call top_name,$(2)).trace $(4))
+
+# Each run builds its own trace in the folder of its id $(3), so that runs of one program never
+# share files
+prog_run = python3 dv/tests/trace.py --check --seed $(call top_seed,$(2)) --out $(BUILD)/test/$(3) \
+             dv/tests/cases/$(call top_name,$(2)).S && $(call prog_sim,$(1),$(2),$(BUILD)/test/$(3),$(4))
 
 $(BUILD)/test/prog.%.result:
 	@mkdir -p $(BUILD)/test
-	@rc=0; { $(call prog_run,prog,$*); } > $(BUILD)/test/prog.$*.log 2>&1 || rc=$$?; \
+	@rc=0; { $(call prog_run,prog,$*,prog.$*); } > $(BUILD)/test/prog.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/prog.$*,prog.$*)
 
 $(BUILD)/test/prog_rate.%.result:
 	@mkdir -p $(BUILD)/test
-	@rc=0; { $(call prog_run,prog_rate,$*); } > $(BUILD)/test/prog_rate.$*.log 2>&1 || rc=$$?; \
+	@rc=0; { $(call prog_run,prog_rate,$*,prog_rate.$*); } > $(BUILD)/test/prog_rate.$*.log 2>&1 || rc=$$?; \
 	 $(call judge,$(BUILD)/test/prog_rate.$*,prog_rate.$*)
+
+# The rule of a placement run is the first field of its stem
+place_rule = $(word 1,$(subst ., ,$(1)))
+place_run  = $(patsubst $(call place_rule,$(1)).%,%,$(1))
+
+$(BUILD)/test/prog_rate_%.result:
+	@mkdir -p $(BUILD)/test
+	@rc=0; { $(call prog_run,prog_rate,$(call place_run,$*),prog_rate_$*,+PLACE=$(call place_rule,$*)); } \
+	   > $(BUILD)/test/prog_rate_$*.log 2>&1 || rc=$$?; \
+	 $(call judge,$(BUILD)/test/prog_rate_$*,prog_rate_$*)
 
 # ----------------------------------------------------------------------------
 # Top-level testbench in Verilator
@@ -308,6 +333,43 @@ $(BUILD)/test/vl.%.result: $(COV_BIN)
 	 $(call judge,$(BUILD)/test/vl.$*,vl.$*); \
 	 if grep -q '^PASS' $(BUILD)/test/vl.$*.result; then mv $(BUILD)/test/vl.$*.dat.part $(BUILD)/test/vl.$*.dat; \
 	 else rm -f $(BUILD)/test/vl.$*.dat.part; fi
+
+# ----------------------------------------------------------------------------
+# Replay rate over drawn page placements (outside CI)
+# ----------------------------------------------------------------------------
+# Every rate run of the regression, once for each page seed 1 to PLACEMENTS under each
+# placement rule in RULES, as <rule>.<page seed>.<program>.<mode>.<seed>. A page seed moves
+# the physical pages alone, and each program and seed builds one trace for all of its runs.
+PLACEMENTS ?= 4
+RULES      ?= drawn
+SWEEP_DIR  := $(BUILD)/sweep
+SWEEP_IDS  := $(foreach rule,$(RULES),$(foreach page,$(shell seq $(PLACEMENTS)), \
+                $(addprefix $(rule).$(page).,$(PROG_RATE_TESTS))))
+SWEEP_LOGS := $(addprefix $(SWEEP_DIR)/,$(addsuffix .log,$(SWEEP_IDS)))
+
+sweep_word  = $(word $(2),$(subst ., ,$(1)))
+sweep_run   = $(call sweep_word,$(1),3).$(call sweep_word,$(1),4).$(call sweep_word,$(1),5)
+sweep_trace = $(SWEEP_DIR)/trace/$(call sweep_word,$(1),3).$(call sweep_word,$(1),5)
+
+rate-sweep:
+	@rm -rf $(SWEEP_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(SWEEP_LOGS) || true
+	@python3 dv/tests/rate_sweep.py $(SWEEP_LOGS)
+
+$(SWEEP_DIR)/trace/%.ready:
+	@mkdir -p $(SWEEP_DIR)/trace
+	@python3 dv/tests/trace.py --check --seed $(call sweep_word,$*,2) --out $(SWEEP_DIR)/trace/$* \
+	   dv/tests/cases/$(call sweep_word,$*,1).S > $(SWEEP_DIR)/trace/$*.log 2>&1
+	@touch $@
+
+$(foreach id,$(SWEEP_IDS),$(eval $(SWEEP_DIR)/$(id).log: $(call sweep_trace,$(id)).ready))
+
+# The summary judges the rate of each run against the target, and its exit status for the rest
+$(SWEEP_LOGS): $(SWEEP_DIR)/%.log: | $(MODEL_DIR)/base.ready
+	@rc=0; $(call prog_sim,prog_rate,$(call sweep_run,$*),$(call sweep_trace,$*), \
+	   +PLACE=$(call sweep_word,$*,1) +PLACE_SEED=$(call sweep_word,$*,2) +RATE_REPORT) \
+	   > $@.part 2>&1 || rc=$$?; \
+	 echo $$rc > $(SWEEP_DIR)/$*.exit; mv $@.part $@
 
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
