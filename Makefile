@@ -77,13 +77,15 @@ PROG_TESTS += copy_align.rvwmo.201 copy_align.tso.202 copy_align.rvwmo.203 copy_
 PROG_RATE_TESTS += copy_align.rvwmo.211 copy_align.rvwmo.212 copy_align.rvwmo.213 \
               copy_align.rvwmo.214 copy_align.rvwmo.215 copy_align.rvwmo.216
 
-# A copy over half a page within one page, whose granules 0x101 apart fold alike at 8 bits
-PROG_RATE_TESTS += copy_align.rvwmo.230
+# A forward copy of 0x80B bytes within one page, and doubleword streams through three pages
+PROG_RATE_TESTS += copy_align.rvwmo.230 page_streams.rvwmo.252
+PROG_TESTS += page_streams.rvwmo.253 page_streams.tso.254
 
 # Rate runs with the data pages placed by a rule of set-index folds, named
 # prog_rate_<rule>.<program>.<mode>.<seed>
 PLACE_RATE_TESTS := fold_eq.copy_align.rvwmo.214 fold_eq.copy_align.tso.326 \
-              fold_eq.memmove.rvwmo.113 fold_bit1.copy_align.rvwmo.246 fold_bit1.memmove.rvwmo.113
+              fold_eq.memmove.rvwmo.113 fold_bit1.copy_align.rvwmo.246 fold_bit1.memmove.rvwmo.113 \
+              fold_eq.page_streams.rvwmo.250 fold_bit1.page_streams.rvwmo.251
 
 # Two harts: random traffic under each filter, the replay-rate target, and every litmus shape
 # at the simulation's own count of runs
