@@ -457,7 +457,8 @@ The laid-out release was reviewed by working cases through the RTL, the
 assertions and the sign-off scripts at full size and at the layout's reduced
 sizes. Each case below has a test that fails on the earlier RTL or a run that
 shows the weakness, and the fix was made before the full-size layout was run
-again.
+again. Case RC-8 was found by running copy and store loops over many physical
+page placements.
 
 .. list-table:: Review of the laid-out release
    :header-rows: 1
@@ -503,3 +504,8 @@ again.
      - Check gap
      - A failure is known only when a KT row of the failing-test table names it.
      - ``make test``, ``make coverage`` (shown failing on copies of the tree)
+   * - RC-8
+     - A load stream in one page and a store stream in another, at nearby offsets, with page folds that are equal or differ in bit 1. In the direct-mapped table of 256 untagged entries each flagged load met an in-bound store of the other page in its entry and kept its replay, at up to 390.7 replays per thousand committed loads against at most 50.
+     - Missed target
+     - The table has 64 sets of two tagged ways and an evicted number per set (interface specification, section 5.4), so a store to another granule counts only through the evicted number of a way written inside the load's bound. Known issue KW-38 gives the case that remains.
+     - ``prog_rate_fold_eq.page_streams.rvwmo.250``, ``prog_rate_fold_bit1.page_streams.rvwmo.251``, ``prog_rate_fold_eq.copy_align.rvwmo.214``, ``prog_rate_fold_eq.copy_align.tso.326``, ``prog_rate.copy_align.rvwmo.230`` (each fails on the earlier table), ``unit.replay`` (table cases a to e), ``make formal`` (replay_check), model ``lsu_pipe``, ``make rate-sweep``

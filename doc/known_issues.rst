@@ -15,38 +15,8 @@ data corruption or a hang.
 1.1 Failing Tests and Missed Targets
 ------------------------------------
 
-The runs below exceed the replay-rate target of at most 50 replays per
-thousand committed loads on the RTL of release 1.3. Its granule table is
-direct mapped with 256 entries and no tag, while section 5.4 of the interface
-specification gives sets of tagged ways. A flagged load therefore replays when
-an in-bound store wrote a byte at the same place in any granule with the same index,
-whatever its page. The figures are those printed by each run, with the
-counters REPLAY_UNRES and CHECK_SAVED.
-
-.. list-table:: Failing tests and missed targets
-   :header-rows: 1
-   :widths: 8 40 52
-
-   * - No.
-     - Test or target
-     - Measured and cause
-   * - KT-10
-     - ``prog_rate_fold_eq.copy_align.rvwmo.214``
-     - 97.1 per thousand (999 replays in 10,283 loads, REPLAY_UNRES 946,
-       CHECK_SAVED 0). The copy runs forward 0x1001 bytes apart, so with equal
-       page folds each source load shares its entry with the destination
-       store just before it.
-   * - KT-11
-     - ``prog_rate_fold_eq.copy_align.tso.326``
-     - 78.8 per thousand (851 replays in 10,791 loads, REPLAY_UNRES 807,
-       CHECK_SAVED 467). The same copy shape at 0x1005 bytes in TSO mode.
-   * - KT-12
-     - ``prog_rate.copy_align.rvwmo.230``
-     - 58.3 per thousand (602 replays in 10,318 loads, REPLAY_UNRES 567,
-       CHECK_SAVED 692) at the default placement. The copy runs forward 0x80B
-       bytes within one page. At an 8-bit index a granule ``g`` below 0x100
-       in a page shares its entry with ``g + 0x101`` when ``g`` is even and
-       with ``g + 0xFF`` when it is odd, whatever the page.
+No test of the regression fails and no target is missed, so this section
+holds no table.
 
 1.2 Weaknesses
 --------------
@@ -108,9 +78,9 @@ corruption or hangs seen in any run.
    * - KW-18
      - The quick layout run (``make pnr``) takes the whole block at reduced
        sizes (LQ 4, SQ 4, store buffer 2, SSIT 64, LFST 8, 4-bit epochs),
-       which is about 100,000 cells after synthesis, above the 40,000 aimed at
+       which is about 132,000 cells after synthesis, above the 40,000 aimed at
      - Many units do not shrink with the parameters, and the granule table of
-       the address check keeps its 256 entries. Every array is below the macro
+       the address check keeps its 64 sets of two tagged ways. Every array is below the macro
        threshold at these sizes, so no register-file macro is placed there. The
        release check is the full-size run (``make pnr PNR_SIZE=full``), which
        places both macros and passes every check of ``make pnr``.
@@ -178,8 +148,8 @@ corruption or hangs seen in any run.
        (``u_regs.mode_hold_reg``), which stands for every register
      - A port check is off by the skew between the reference register and the
        port's own register. At full size after routing the BC tree reaches
-       the registers at 259.2 ps to 317.6 ps and the reference pin at 272.4 ps
-       to 297.1 ps (``make pnr PNR_SIZE=full``). The SDC stops the flow if the
+       the registers at 291.8 ps to 345.6 ps and the reference pin at 312.5 ps
+       to 331.8 ps (``make pnr PNR_SIZE=full``). The SDC stops the flow if the
        pin is missing, and synthesis reads the pin as the clock itself.
    * - KW-31
      - Before the clock tree is built, input delays do not see the ideal
@@ -235,3 +205,39 @@ corruption or hangs seen in any run.
        links first, has no such arc. The conditional arcs of both senses are
        timed at both corners, so no path goes untimed, but the sign-off does
        not fail on arcs that the corners do not share.
+   * - KW-38
+     - A flagged load replays when three granules of one of its sets were
+       written inside its bound, whatever their pages
+     - The third write evicts a way written inside the bound, and the set's
+       evicted number then covers every granule of the set. No program run
+       or placement rule of the regression or of ``make rate-sweep`` has
+       shown it above the replay target, and ``unit.replay`` checks both
+       outcomes. The table has two ways per set, so three streams of stores
+       whose pages fold to one set can still cost such replays.
+   * - KW-39
+     - ``memmove.S`` and ``store_loop.S`` keep their data in one area, so
+       their placed runs do not move a load stream and a store stream into
+       separate pages
+     - Their placed runs give the figures of the drawn runs. The streams of
+       a copy and of a store loop through separate pages are run by
+       ``page_streams.S`` and ``copy_align.S`` under ``fold_eq`` and
+       ``fold_bit1``.
+   * - KW-40
+     - ``make synth`` times 19 endpoints of the load queue's re-issue pick
+       below the clock with fan-out wires, by up to 112.9 ps
+     - The path from ``u_load_queue.u_issue.rei_idx_reg`` to
+       ``rei_sq_pos_reg`` is mapped as a chain of about twenty AND-OR cells
+       behind an unbuffered net of fan-out 62, in logic that release 1.4 does
+       not change. The layout estimate of the same run is +83.7 ps, the
+       synthesis of ``make pnr PNR_SIZE=full`` gives +1.2 ps with fan-out
+       wires, and the routed layout meets setup with +375.6 ps at WC and
+       +1,469.4 ps at BC.
+   * - KW-41
+     - A wrap of the 8-bit replay epoch marks every load in flight as wrapped,
+       so a run with many replays adds epoch replays of its own
+     - Any epoch wrap marks the loads in flight, as section 5.1 of the
+       interface specification gives, so each reads its stamps as changed and
+       counts as reordered, and filter 0 replays it. A flagged load marked
+       wrapped also keeps its unresolved term (section 5.4). The replay epoch
+       wraps once every 256 replay reads, and no program run of the
+       regression replays often enough for this to show.
