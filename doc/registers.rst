@@ -96,7 +96,7 @@ the unresolved flag. Its fields are listed in the following table.
    =====  ======  ======  =====  ==========================================================
 
 A write takes effect in the cycle after its access phase. This is safe because every flag, stamp,
-bound and granule table entry is recorded whatever the setting, and each load
+bound and granule table way is recorded whatever the setting, and each load
 is decided with the setting in force at its decision. The interface
 specification (section 5.4) gives the rule of the address check. The filter
 codes are listed in the following table.
